@@ -1,0 +1,1050 @@
+Mahina-LEC interface specification
+==================================
+
+Mahina-LEC cancels line echo on up to 32 channels in one clock domain. Each
+channel has a 64 ms tail: 512 taps at 8 kHz (narrowband) or 1,024 taps at
+16 kHz (wideband). Far-end samples (Rin) and near-end samples (Sin) enter on two
+AXI4-Stream slaves, and the echo-cancelled near end (Sout) and the unchanged far
+end (Rout) leave on two AXI4-Stream masters. A fixed frame schedule, locked to
+an 8 kHz frame strobe, places every output beat at a constant offset from the
+strobe. Configuration and statistics use a 32-bit APB slave.
+
+This document states everything that is visible at the ports and registers, the
+arithmetic that makes Sout bit-exact, and the ports and timing of each unit.
+All numbers are in clock cycles of ``clk`` unless a unit is given.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Shipped
+     - Legal values
+     - Meaning
+   * - ``NUM_CHANNELS``
+     - 32
+     - 2 to 32
+     - Channels
+   * - ``MAX_TAPS``
+     - 1024
+     - power of two, 8 to 1024
+     - Wideband taps. Narrowband uses ``MAX_TAPS/2``.
+   * - ``SLOT_FIRST``
+     - 64
+     - 4 to 65535
+     - Offset of slot 0 after the internal strobe
+   * - ``SLOT_PITCH``
+     - 720
+     - 2 to 65535
+     - Cycles between consecutive output slots
+
+``SLOT_FIRST + (2*NUM_CHANNELS - 1)*SLOT_PITCH`` must be below 65,536. The tap
+count of a channel is ``L = MAX_TAPS`` when it is wideband and ``L = MAX_TAPS/2``
+when it is narrowband, and ``lg`` is ``log2(L)``. Port widths never change with
+the parameters.
+
+Top-level ports
+---------------
+
+The top level is ``mh_lec``. Every port is synchronous to ``clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 384 MHz in the target
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset, synchronous to ``clk``
+   * - ``frame_strobe``
+     - in
+     - 1
+     - One-cycle frame pulse, synchronous to ``clk``
+   * - ``s_rin_tvalid``, ``s_rin_tready``
+     - in, out
+     - 1, 1
+     - Far-end input handshake
+   * - ``s_rin_tdata``
+     - in
+     - 16
+     - Far-end sample, two's complement
+   * - ``s_rin_tuser``
+     - in
+     - 6
+     - ``{channel[4:0], subframe}``
+   * - ``s_sin_tvalid``, ``s_sin_tready``, ``s_sin_tdata``, ``s_sin_tuser``
+     - in, out, in, in
+     - 1, 1, 16, 6
+     - Near-end input, same layout
+   * - ``m_sout_tvalid``, ``m_sout_tready``
+     - out, in
+     - 1, 1
+     - Echo-cancelled output handshake
+   * - ``m_sout_tdata``, ``m_sout_tuser``
+     - out
+     - 16, 6
+     - Sout sample and ``{channel, subframe}``
+   * - ``m_rout_tvalid``, ``m_rout_tready``, ``m_rout_tdata``, ``m_rout_tuser``
+     - out, in, out, out
+     - 1, 1, 16, 6
+     - Far-end pass-through, same layout
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1 each
+     - APB control
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - Byte address. Bits [1:0] are ignored.
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - Read data, valid while ``s_apb_pready`` is high in the access phase
+   * - ``s_apb_pready``, ``s_apb_pslverr``
+     - out
+     - 1, 1
+     - Transfer complete and error
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled status bit is set
+
+Subframe 0 of a channel is the first sample of its frame and subframe 1 the
+second. A narrowband channel uses subframe 0 only.
+
+Reset
+-----
+
+The block has one clock and one reset, so a reset of ``rst_n`` resets the whole
+block. In every cycle in which ``rst_n`` is low, ``s_rin_tready``,
+``s_sin_tready``, ``m_sout_tvalid``, ``m_rout_tvalid``, ``s_apb_pready`` and
+``irq`` are low. These outputs are gated with ``rst_n`` so that they are low
+from the first cycle of reset, although the registers behind them clear at the
+clock edge. No transfer completes on any port while ``rst_n`` is low.
+
+Reset clears every control register, counter, flag, pointer and per-channel
+state, and both halves of the input and output buffers become empty. RAM
+contents are not reset. Every channel becomes clear-pending, and its history and
+far-end energy are empty, so no RAM word written before reset is ever used.
+
+In the first cycle with ``rst_n`` high every port is fully operational. A beat
+offered in that cycle is accepted (``tready`` is high), and an APB access whose
+access phase falls in that cycle completes with no wait state. The output
+streams have nothing to send until two strobes have been accepted.
+
+Frame schedule
+--------------
+
+``frame_strobe`` is registered once. The registered pulse is the internal
+strobe, and the cycle in which it is high is called T0. T0 is therefore exactly
+one cycle after the cycle in which ``frame_strobe`` was high.
+
+A strobe is accepted when, in cycle T0, both of these hold:
+
+* the engine is idle (every job of the previous frame has finished and written
+  its outputs), and
+* the slot timer has passed the last slot of the previous frame, or no frame
+  has been accepted since reset.
+
+At an accepted strobe the following happens at the end of T0, all together:
+
+* the capture half of each input buffer becomes the processing half,
+* the output buffer halves swap, and every valid bit of the half that becomes
+  the engine's write half is cleared,
+* the shadow configuration is copied to the active configuration,
+* the slot timer restarts, so that slot 0 of the new frame is at
+  ``T0 + SLOT_FIRST``,
+* per-channel statistics are snapshotted, and ``FRAME_COUNT`` increments.
+
+A strobe that arrives while the engine is busy or while slots of the previous
+frame are still to come is ignored. The frame continues on the old timing,
+``STROBE_ERR_COUNT`` increments and ``IRQ_STATUS.STROBE_ERR`` is set. A missing
+strobe simply stalls the schedule: nothing is processed and no slot is emitted
+until the next accepted strobe. With a strobe every 48,000 cycles neither
+happens at the shipped parameters.
+
+Samples captured between accepted strobes k and k+1 are processed after strobe
+k+1 and leave in their slots after strobe k+2. Beats accepted after reset and
+before the first accepted strobe are processed after the first strobe like any
+other frame.
+
+Slot table
+~~~~~~~~~~
+
+The slot of channel ``c``, subframe ``s`` is
+
+    ``slot(c, s) = T0 + SLOT_FIRST + (2*c + s) * SLOT_PITCH``
+
+Every channel owns two slots whatever its mode or enable, so a configuration
+change never moves another channel's slot. With the shipped parameters the last
+slot is at ``T0 + 45,424``. The slot timer has passed the last slot from cycle
+``T0 + SLOT_FIRST + (2*NUM_CHANNELS - 1)*SLOT_PITCH + 1`` on.
+
+A beat's slot is the cycle in which its ``tvalid`` rises, that is the first
+cycle in which the output register holds it. Sout and Rout of one sample share
+the slot, each on its own stream.
+
+Sample input ports
+------------------
+
+``s_rin`` and ``s_sin`` are always ready outside reset. Every beat is accepted in
+the cycle in which ``tvalid`` is high. A beat for a channel below
+``NUM_CHANNELS`` is written into the capture half of its stream's input buffer at
+entry ``(channel, subframe)`` and sets that entry's written bit, whatever the
+channel's configuration. A beat accepted in cycle T0 of an accepted strobe is
+written into the new capture half. A beat accepted in cycle T0 of an ignored
+strobe is written into the current capture half.
+
+A second beat for an entry that is already written in the same capture frame
+replaces the first. It increments the channel's ``CH_OVERRUN_COUNT``, sets the
+channel's bit in ``OVERRUN_FLAGS`` and sets ``IRQ_STATUS.OVERRUN``. When both
+streams overrun the same channel in one cycle the count increases by two.
+
+A beat whose channel is ``NUM_CHANNELS`` or above is discarded. It increments
+``PROTOCOL_COUNT`` (by two when both streams carry one in the same cycle) and
+sets ``IRQ_STATUS.PROTOCOL``.
+
+Sorting at the swap
+~~~~~~~~~~~~~~~~~~~
+
+Entries are sorted in the cycle after T0 using the configuration that became
+active at that strobe, never the configuration at the time a beat arrived. The
+expected entries are subframe 0 of every enabled channel and subframe 1 of every
+enabled wideband channel.
+
+* An expected entry that was written is used.
+* An expected entry that was not written is taken as zero. The sample is marked
+  missing. The channel's bit in ``UNDERRUN_FLAGS`` and ``IRQ_STATUS.UNDERRUN``
+  are set. ``CH_UNDERRUN_COUNT`` increments once for each missing sample, where
+  a sample is missing if its Rin, its Sin or both were not written.
+* A written entry that is not expected is dropped. If any such entry exists,
+  ``PROTOCOL_COUNT`` increments by exactly one for that swap and
+  ``IRQ_STATUS.PROTOCOL`` is set.
+
+A missing sample is processed with the zero, and its error is never used to
+adapt (the channel's next pass is frozen).
+
+Sample output ports
+-------------------
+
+Each output stream has a one-entry output register. For slot ``(c, s)`` the
+output buffer entry ``(c, s)`` of the read half is examined in cycle
+``slot(c, s) - 1``. If the entry is valid, it is loaded into the output register
+at the end of that cycle when the register is empty or when its beat is being
+accepted (``tvalid`` and ``tready`` high) in that cycle. Otherwise the new
+sample is dropped, the channel's ``CH_DROP_COUNT`` increments, its bit in
+``DROP_FLAGS`` is set and ``IRQ_STATUS.DROP`` is set. When both streams drop
+the same channel's sample in one cycle the count increases by two. An invalid
+entry sends nothing and counts nothing.
+
+``tvalid`` is never withdrawn before its handshake. A beat whose handshake
+happens after its slot cycle is a late handshake and increments
+``LATE_SOUT_COUNT`` or ``LATE_ROUT_COUNT`` and sets ``IRQ_STATUS.LATE``. A
+downstream stall therefore costs only the samples whose slots pass while it
+lasts, and never moves any later slot.
+
+Entries of the output buffer carry their own valid bits, set by the engine when
+it writes the entry, so slots follow the mode with which each sample was
+processed. A disabled channel and subframe 1 of a narrowband channel send
+nothing.
+
+Processing
+----------
+
+Job order
+~~~~~~~~~
+
+After an accepted strobe the engine runs one job per expected entry. Round 0
+takes subframe 0 of every enabled channel in increasing channel order. Round 1
+takes subframe 1 of every enabled wideband channel in increasing channel order.
+Every enabled channel runs its full pass every sample, whether it adapts, is
+frozen or is bypassed, so the frame's cycle count depends only on the mode mix.
+The engine is idle once Sout and Rout of the last job are in the output buffer.
+``FRAME_LOAD`` holds the number of cycles from T0 to the first idle cycle of the
+last accepted frame.
+
+Channel restart and clear
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A channel restarts when the strobe makes it enabled while it was disabled, or
+changes the wideband bit of an enabled channel. Reset restarts every channel. A
+restart empties the channel's history (every past far-end sample reads as zero),
+sets its far-end energy to zero, sets its missing and far-end-active flags to
+their reset values and makes it clear-pending.
+
+A clear is requested by a restart, by a ``CH_CLEAR`` command (at the strobe that
+activates it) and by divergence in the double-talk detector. A request sets the
+channel's clear-pending flag. While the flag is set every pass treats all
+coefficients as zero and writes nothing, until the first pass that is neither
+disabled nor frozen, which writes zero to every tap of the channel's current
+length and clears the flag.
+
+Pass modes
+~~~~~~~~~~
+
+Each pass has one mode, decided from the active configuration and the channel
+state when the pass starts. The order of precedence is disable, freeze, clear,
+adapt.
+
+* The pass is disabled when ``CH_BYPASS`` is set (or the tone disabler has
+  disabled the canceller).
+* The pass is frozen when ``CH_FREEZE`` is set, when the previous sample of the
+  channel was missing, when the far end is inactive, or when double talk is
+  confirmed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Disabled or frozen
+     - Clear-pending
+     - Mode
+     - Coefficient used
+     - Written
+   * - no
+     - no
+     - ADAPT
+     - updated ``h``
+     - updated ``h``
+   * - no
+     - yes
+     - CLEAR
+     - 0
+     - 0
+   * - yes
+     - no
+     - HOLD
+     - stored ``h``
+     - nothing
+   * - yes
+     - yes
+     - HOLD_ZERO
+     - 0
+     - nothing
+
+The output of a disabled pass is Sout = Sin. Every other pass gives Sout = e(n).
+Rout is always Rin(n) of the same sample, or zero if Rin was missing.
+
+Arithmetic
+----------
+
+Notation: ``x(n)`` is the far-end sample (Rin) and ``d(n)`` the near-end sample
+(Sin) of sample n of a channel, both 16-bit two's complement. A missing input is
+zero. Coefficients ``h_l`` are 24-bit two's complement, Q1.23. ``>>>`` is an
+arithmetic right shift (floor). ``sat_N(v)`` clamps v to the N-bit two's
+complement range. All intermediate values are exact integers unless a step says
+otherwise.
+
+History
+~~~~~~~
+
+Each channel keeps a ring of its last L far-end samples and a fill count. The
+fill count is the number of samples written since the last restart, saturating
+at L. When sample n is processed the ring first gives up ``x(n-L)``, which is
+zero unless the fill count before writing ``x(n)`` is L, and then stores
+``x(n)``. During the pass ``x(n-l)`` for ``l = 0 .. L-1`` is the stored sample,
+or zero when ``l`` is not below the fill count after writing ``x(n)``.
+
+Pass
+~~~~
+
+The pass of sample n uses the step scalars ``A`` (24-bit signed), ``B`` (16-bit
+signed) and ``s`` (0 to 63) that the tail computed from sample n-1. For each tap
+``l = 0 .. L-1``, with ``u_l = x(n-1-l)`` (so ``u_{L-1} = x(n-L)``):
+
+In mode ADAPT::
+
+    m_l  = |h_l|                           24-bit unsigned, |-2^23| = 2^23
+    t_l  = B * m_l                         exact
+    g_l  = sat_24(A + (t_l >>> 16))
+    v_l  = g_l * u_l                       exact
+    r_l  = (v_l + 2^(s-1)) >>> s           for s > 0;  r_l = v_l for s = 0
+    h'_l = sat_24(h_l + r_l)               written back
+
+In mode CLEAR and HOLD_ZERO ``h'_l = 0``; in HOLD ``h'_l = h_l``. Then::
+
+    p_l  = h'_l * x(n-l)                   exact, 40-bit
+    q_l  = (|p_l| >> 23) * |x(n-l)|        exact, unsigned
+
+The two products of cycle t (taps 2t and 2t+1) are added together and then into
+the accumulator, which starts at zero and saturates at every step::
+
+    acc  = sat_48(acc + p_2t + p_2t+1)     for t = 0 .. L/2-1
+    y(n) = sat_16((acc + 2^22) >>> 23)
+    e(n) = sat_16(d(n) - y(n))
+
+The pass also forms::
+
+    N(n) = sum of |h'_l|                   34-bit unsigned, the L1 norm
+    Q(n) = sum of q_l                      41-bit unsigned, sum of |h| x^2
+    M(n) = max of |x(n-l)|                 16-bit unsigned, |-2^15| = 2^15
+
+Far-end energy
+~~~~~~~~~~~~~~
+
+Each channel keeps its far-end energy exactly::
+
+    E(n) = E(n-1) + x(n)^2 - x(n-L)^2      41-bit unsigned, x(n-L) as above
+
+The far end is active for sample n when ``(E(n) >> lg) >= FAR_FLOOR``. A
+restart sets E to zero.
+
+Reciprocal
+~~~~~~~~~~
+
+One shared pipelined reciprocal serves both reciprocals of every sample. For an
+unsigned input D (up to 48 bits, a zero input is taken as 1) it returns a
+mantissa ``r`` (16 bits) and an exponent ``k`` (0 to 47) with
+``1/D ~= r * 2^-(16+k)``::
+
+    k   = index of the most significant one of D
+    m   = bits [47:32] of (D << (47 - k))           in [2^15, 2^16)
+    i   = bits [14:9] of m
+    r0  = floor(2^31 / (2^15 + 512*i + 256))        64-entry seed table
+    r1  = min(floor(r0 * (2^32 - m*r0) / 2^31), 65535)
+    r   = min(floor(r1 * (2^32 - m*r1) / 2^31), 65535)
+
+``2^32 - m*r`` is never negative for these values, because ``m*r0`` and
+``m*r1`` stay below ``2^32``.
+
+Step scalars
+~~~~~~~~~~~~
+
+After sample n of a channel, the tail computes ``A``, ``B`` and ``s`` for the
+channel's next pass. The update that the next pass applies is the true IPNLMS
+update for sample n:
+
+    ``h_l += mu * e(n) * x(n-l) * g_l / (x(n)' G x(n) + delta)``
+
+with ``g_l = (1-alpha)/(2L) + (1+alpha)|h_l| / (2||h||_1 + eps)``. The
+normalization is formed from E(n) and Q(n) rather than from ``E(n)/L``, because
+``E(n)/L`` equals ``x'Gx`` only on average for white input and lets the update
+grow without bound on pulse-like speech.
+
+The registers give ``MU`` (Q0.16), ``KA = ALPHA.KA`` (Q0.16, equal to
+``(1-alpha)/2``), ``KB = 65536 - KA``, ``DELTA`` and ``EPS``. The scalars use the
+configuration that is active when the record of sample n is processed, and the
+values N(n), Q(n), E(n), e(n) of sample n. ``norm(V)`` for ``V > 0`` gives the
+16-bit mantissa ``V >> (j-15)`` if ``j >= 15``, else ``V << (15-j)``, where j is
+the index of the most significant one of V. ``shift(V, j)`` is ``V << j`` for
+``j >= 0`` and ``V >> -j`` (floor) for ``j < 0``::
+
+    D1      = N(n) + EPS                                      35-bit
+    (r1,k1) = recip(D1)
+    term1   = (KA * E(n)) >> (16 + lg)
+    term2   = 0 if Q(n) = 0, else
+              shift(((KB * norm(Q)) >> 16) * r1, jq - k1 - 24)  jq = MSB index of Q
+    P       = min(term1 + term2, 2^48 - 1)
+    D2      = min(P + DELTA, 2^48 - 1)
+    (r2,k2) = recip(D2)
+    ua      = (((MU * KA) >> 16) * r2) >> 16
+    ub      = (((((MU * KB) >> 16) * r1) >> 16) * r2) >> 16
+    Va      = ua * |e(n)|,   ea = 7 - k2 - lg
+    Vb      = ub * |e(n)|,   eb = 23 - k1 - k2
+
+The shared shift makes the larger scalar use its whole width. With ``ja`` and
+``jb`` the MSB indices of Va and Vb, a zero value giving no limit::
+
+    s = min(22 - ja - ea, 14 - jb - eb), clamped to 0 .. 63;  s = 63 when both are zero
+    A = sign(e) * min(shift(Va, ea + s), 2^23 - 1)
+    B = sign(e) * min(shift(Vb, eb + s), 2^15 - 1)
+
+``sign(e)`` is -1 for negative e(n) and +1 otherwise, and the shifts act on the
+magnitudes, so the scalars round toward zero. The term1 and term2 values saturate
+at ``2^48 - 1`` when a left shift would exceed it.
+
+The channel adapts on its next pass only when sample n was not missing and the
+far end was active for sample n (the double-talk detector can freeze it too).
+
+Tail timing
+~~~~~~~~~~~
+
+Every tail unit takes one pass record at a time and finishes it within 200
+cycles. The step scalars and the decisions for the channel's next pass are
+written within 128 cycles of the record. The job sequencer starts a pass only
+when the scalars of its channel are ready, so an early pass waits rather than
+using stale scalars. At the shipped parameters this wait only happens when a
+channel's two wideband passes are adjacent in the job order.
+
+Registers
+---------
+
+All registers are 32 bits wide and word aligned. Undefined bits read as zero and
+ignore writes. An access to an address that is not listed completes with
+``s_apb_pslverr`` high, a write to it has no effect and a read returns zero.
+Writes to read-only registers are ignored without an error. Every transfer
+completes with no wait state outside reset.
+
+Access types: RO read-only; RW read-write, effective at once; SH shadowed
+read-write, effective at the next accepted strobe; W1C write one to clear.
+
+Shadowed registers
+~~~~~~~~~~~~~~~~~~
+
+A write to an SH register updates its shadow copy at the end of the cycle in
+which the APB access phase completes. The shadow is copied to the active copy at
+the end of cycle T0 of every accepted strobe. A write that completes in cycle
+T0-1 or earlier takes effect at that strobe. A write that completes in cycle T0
+takes effect at the next accepted strobe. Reads return the shadow value.
+``STATUS.PENDING`` is set by every completed SH write and cleared at the end of
+T0 of an accepted strobe, unless an SH write completes in T0 itself.
+
+Status and counters
+~~~~~~~~~~~~~~~~~~~
+
+Interrupt status bits are sticky and write-one-to-clear. A hardware set and a
+software clear of the same bit in the same cycle leave the bit set. ``irq`` is
+registered and is high in the cycle after any bit of ``IRQ_STATUS & IRQ_ENABLE``
+is set.
+
+Event counters are free-running, wrap at their width and have no clear.
+Software reads a counter at intervals and takes the difference, which never
+loses or repeats an event. Counters are read live.
+
+Per-channel statistics (``CH_STATE``, ``CH_POWER``, ``CH_L1``, ``CH_ERLE``,
+``CH_TONE``) are snapshots taken at the end of T0 of each accepted strobe, so a
+read sees the values left by the last processed frame. The snapshot holds, for
+each channel, the values after the channel's last processed sample.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4D484C43
+     - Block identifier
+   * - 0x004
+     - CONFIG
+     - RO
+     - parameters
+     - [7:0] NUM_CHANNELS, [11:8] log2(MAX_TAPS)
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - [0] PENDING, [1] ENGINE_BUSY
+   * - 0x00C
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] STROBE_ERR, [1] PROTOCOL, [2] UNDERRUN, [3] OVERRUN, [4] DROP,
+       [5] LATE, [6] FRAME, [7] DIVERGE, [8] EPC, [9] TONE_ANSWER,
+       [10] TONE_REVERSAL
+   * - 0x010
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [10:0] one enable per IRQ_STATUS bit
+   * - 0x014
+     - FRAME_COUNT
+     - RO
+     - 0
+     - [31:0] accepted strobes
+   * - 0x018
+     - FRAME_LOAD
+     - RO
+     - 0
+     - [15:0] cycles from T0 to engine idle in the last finished frame
+   * - 0x01C
+     - STROBE_ERR_COUNT
+     - RO
+     - 0
+     - [31:0] ignored strobes
+   * - 0x020
+     - PROTOCOL_COUNT
+     - RO
+     - 0
+     - [31:0] protocol errors
+   * - 0x024
+     - LATE_SOUT_COUNT
+     - RO
+     - 0
+     - [31:0] late handshakes on Sout
+   * - 0x028
+     - LATE_ROUT_COUNT
+     - RO
+     - 0
+     - [31:0] late handshakes on Rout
+   * - 0x030
+     - UNDERRUN_FLAGS
+     - W1C
+     - 0
+     - One bit per channel
+   * - 0x034
+     - OVERRUN_FLAGS
+     - W1C
+     - 0
+     - One bit per channel
+   * - 0x038
+     - DROP_FLAGS
+     - W1C
+     - 0
+     - One bit per channel
+   * - 0x040
+     - CH_ENABLE
+     - SH
+     - 0
+     - One bit per channel
+   * - 0x044
+     - CH_WIDEBAND
+     - SH
+     - 0
+     - One bit per channel
+   * - 0x048
+     - CH_FREEZE
+     - SH
+     - 0
+     - One bit per channel, freezes adaptation
+   * - 0x04C
+     - CH_BYPASS
+     - SH
+     - 0
+     - One bit per channel, disables the canceller (Sout = Sin)
+   * - 0x050
+     - CH_NLP_ENABLE
+     - SH
+     - 0
+     - One bit per channel, enables the nonlinear processor
+   * - 0x054
+     - CH_TONE_ENABLE
+     - SH
+     - 0
+     - One bit per channel, enables the tone disabler
+   * - 0x058
+     - CH_CLEAR
+     - SH
+     - 0
+     - Writing one requests a coefficient clear of that channel at the next
+       accepted strobe. Reads return the requests not yet taken. A write of
+       zero bits leaves pending requests set.
+   * - 0x060
+     - MU
+     - SH
+     - 0x4000
+     - [15:0] step size, Q0.16
+   * - 0x064
+     - ALPHA
+     - SH
+     - 0x8000
+     - [15:0] KA = (1-alpha)/2, Q0.16
+   * - 0x068
+     - DELTA
+     - SH
+     - 0x00010000
+     - [31:0] regularization, in squared sample units
+   * - 0x06C
+     - EPS
+     - SH
+     - 0x00002000
+     - [31:0] L1 regularization, in Q1.23 coefficient units
+   * - 0x070
+     - FAR_FLOOR
+     - SH
+     - 0x00002000
+     - [31:0] far-end activity floor on ``E >> lg``
+
+Unmapped addresses in 0x000 to 0x0FF and in 0x100 to 0x3FF return PSLVERR.
+Addresses 0x800 to 0xFFF are unmapped.
+
+Detector and NLP registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These registers are shadowed configuration of the double-talk detector, the
+nonlinear processor and the tone disabler. They are held and read back exactly
+like the other SH registers. Their fields are listed here so that the address
+map is fixed. See the known issues in the README for the units that use them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Reset
+     - Fields
+   * - 0x080
+     - DTD_GEIGEL
+     - 0x00C8_4000
+     - [15:0] THETA, Geigel threshold factor, Q1.15; [31:16] HANGOVER, samples
+   * - 0x084
+     - DTD_NCC
+     - 0x0006_C000
+     - [15:0] NCC_T2, squared correlation threshold, Q0.16; [19:16] SMOOTH,
+       power smoothing shift
+   * - 0x088
+     - EPC_DETECT
+     - 0x0190_0600
+     - [15:0] DROP, ERLE drop in dB, Q8.8; [31:16] HOLD, samples the drop must
+       last
+   * - 0x08C
+     - EPC_BOOST
+     - 0x0640_8000
+     - [15:0] MU_EPC, Q0.16; [31:16] TIME, samples of raised step
+   * - 0x090
+     - DIVERGE
+     - 0x0320_FA00
+     - [15:0] LIMIT, signed ERLE in dB, Q8.8; [31:16] TIME, samples below the
+       limit
+   * - 0x0A0
+     - NLP_GATE
+     - 0x0000_1200
+     - [15:0] THRESHOLD, ERL plus ERLE in dB, Q8.8
+   * - 0x0A4
+     - NLP_RAMP
+     - 0x0040_0200
+     - [15:0] ATTACK step, Q0.16 per sample; [31:16] CROSSFADE length, samples
+   * - 0x0A8
+     - NLP_BACKGROUND
+     - 0x0040_0008
+     - [7:0] SMOOTH shift; [31:16] MIN_QUALIFY, samples per 10 ms block
+   * - 0x0AC
+     - NLP_CNG
+     - 0x0000_0001
+     - [15:0] LFSR seed (a zero seed is taken as 1)
+   * - 0x0C0
+     - TONE_COEF
+     - 0x9A7E_0F8A
+     - [15:0] NB Goertzel coefficient 2cos(w), Q2.14; [31:16] WB coefficient
+   * - 0x0C4
+     - TONE_BLOCK
+     - 0x0000_A050
+     - [7:0] NB block length; [15:8] WB block length, samples
+   * - 0x0C8
+     - TONE_LEVEL
+     - 0x4000_0100
+     - [15:0] ABS, minimum block energy; [31:16] REL, tone to total energy,
+       Q0.16
+   * - 0x0CC
+     - TONE_TIMING
+     - 0x0028_0A05
+     - [7:0] MIN_BLOCKS; [15:8] REV_MIN, blocks; [23:16] REV_MAX, blocks
+   * - 0x0D0
+     - TONE_ROT_NB
+     - 0
+     - [15:0] cos, [31:16] sin of the expected phase advance per NB block, Q1.15
+   * - 0x0D4
+     - TONE_ROT_WB
+     - 0
+     - [15:0] cos, [31:16] sin of the expected phase advance per WB block, Q1.15
+   * - 0x0D8
+     - TONE_RELEASE
+     - 0x0000_0064
+     - [15:0] blocks without tone before release
+
+Per-channel registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Channel c has eight words at ``0x400 + 0x20*c``. Channels at or above
+``NUM_CHANNELS`` are unmapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - CH_STATE
+     - RO snapshot
+     - [0] CLEAR_PENDING, [1] FAR_ACTIVE, [2] MISSING (last sample),
+       [4:3] MODE of the last pass, [5] DISABLED, [6] DOUBLE_TALK, [7] EPC
+   * - 0x04
+     - CH_POWER
+     - RO snapshot
+     - ``E >> lg`` of the last sample
+   * - 0x08
+     - CH_L1
+     - RO snapshot
+     - ``N >> 2`` of the last pass
+   * - 0x0C
+     - CH_ERLE
+     - RO snapshot
+     - [15:0] ERLE, [31:16] ERL, signed dB Q8.8 (zero until the detector is
+       present)
+   * - 0x10
+     - CH_UNDERRUN_COUNT
+     - RO live
+     - [15:0] missing samples
+   * - 0x14
+     - CH_OVERRUN_COUNT
+     - RO live
+     - [15:0] duplicate beats
+   * - 0x18
+     - CH_DROP_COUNT
+     - RO live
+     - [15:0] dropped output samples
+   * - 0x1C
+     - CH_TONE
+     - RO snapshot
+     - [0] ANSWER, [1] REVERSAL (zero until the tone disabler is present)
+
+The MODE field uses 0 ADAPT, 1 CLEAR, 2 HOLD and 3 HOLD_ZERO. ``CH_STATE``,
+``CH_POWER`` and ``CH_L1`` of a channel that has not yet been processed since
+reset read zero.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - SH write against the strobe
+     - A write completed in T0-1 takes effect at that strobe, one completed in T0
+       at the next.
+   * - W1C write against a hardware set of the same bit
+     - The bit stays set.
+   * - Counter read against an increment
+     - The read returns the value before the increment.
+   * - Snapshot against a statistics update
+     - Updates happen only while the engine runs, and the strobe is accepted only
+       when it is idle, so they never meet.
+   * - Input beat in cycle T0
+     - Written to the new capture half if the strobe is accepted.
+   * - Two beats for one entry in one frame
+     - The later one is kept and the overrun is counted.
+   * - Slot while the output register holds an unaccepted beat
+     - The new sample is dropped and counted.
+   * - Reciprocal requests of the step computation and of the NLP refit in one
+     cycle
+     - The step computation is served. The refit request waits.
+   * - ``CH_CLEAR`` against a divergence clear
+     - Both set the same flag, so one clear is performed.
+   * - Clear request against the pass that performs a clear
+     - The flag stays set, so a second clear follows at the next adapting pass.
+
+Unit interfaces
+---------------
+
+The top level instantiates the units and the RAM wrappers and has no logic of
+its own. Every signal below is synchronous to ``clk``. Channel fields are
+``[4:0]`` and channel bitmaps ``[31:0]`` whatever ``NUM_CHANNELS`` is. Bits of a
+bitmap at or above ``NUM_CHANNELS`` are zero.
+
+Job bus
+~~~~~~~
+
+``mh_frame`` starts one job at a time. A job starts in cycle J, which is always
+an even cycle of the engine's free-running parity bit, with a one-cycle pulse on
+``job_valid``. A job starts only when ``job_credit`` is available, the channel's
+scalars are ready and at least two cycles after T0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Description
+   * - ``job_valid``
+     - frame
+     - mem, filt, norm
+     - One-cycle start pulse in cycle J
+   * - ``job_channel``, ``job_subframe``, ``job_wideband``
+     - frame
+     - mem, filt, norm
+     - The job's entry and mode
+   * - ``job_rin``, ``job_sin``
+     - frame
+     - mem, filt
+     - x(n) and d(n), zero when missing
+   * - ``job_missing``
+     - frame
+     - filt
+     - Rin or Sin of this sample was missing
+   * - ``step_a``, ``step_b``, ``step_shift``
+     - norm
+     - filt
+     - Scalars of the job's channel, valid in cycle J+1
+   * - ``step_mode``, ``step_disable``
+     - norm
+     - filt
+     - Pass mode and disable flag, valid in cycle J+1
+   * - ``step_done``, ``step_done_channel``
+     - norm
+     - frame
+     - One-cycle pulse when a channel's next scalars are written
+   * - ``chan_restart``, ``chan_clear``
+     - regs
+     - frame, mem, norm
+     - Bitmaps, one-cycle pulse in cycle T0+1 of an accepted strobe
+
+``mh_norm`` sets the clear-pending flag of every channel in ``chan_restart`` or
+``chan_clear`` and clears it when it answers a job with mode CLEAR. It also
+clears, for channels in ``chan_restart``, the far-end energy, the scalars (to
+zero, with s = 63) and the adapt flag.
+
+Memory bus
+~~~~~~~~~~
+
+``mh_mem`` runs the history gap and the pass reads on its own from the job. In
+cycle J it reads ``x(n-L)``, and in cycle J+1 it writes ``x(n)`` and advances
+the channel's write pointer and fill count. Pair t of the pass (taps 2t and
+2t+1) is read in cycle ``J + 2 + t`` for ``t = 0 .. L/2-1`` and its data is
+valid in cycle ``J + 4 + t``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Description
+   * - ``mem_oldest``
+     - mem
+     - filt
+     - Masked x(n-L), valid in cycle J+2
+   * - ``mem_rd_valid``, ``mem_rd_last``
+     - mem
+     - filt
+     - Pair data valid, and last pair of the pass
+   * - ``mem_coef0``, ``mem_coef1``
+     - mem
+     - filt
+     - Stored h of taps 2t and 2t+1
+   * - ``mem_hist0``, ``mem_hist1``
+     - mem
+     - filt
+     - Masked x(n-2t) and x(n-2t-1)
+   * - ``coef_wr_valid``, ``coef_wr_channel``, ``coef_wr_pair``
+     - filt
+     - mem
+     - Write-back of pair t (``coef_wr_pair`` is 9 bits)
+   * - ``coef_wr_data0``, ``coef_wr_data1``
+     - filt
+     - mem
+     - New h of taps 2t and 2t+1
+
+Coefficient tap l of channel c is held in coefficient bank ``l mod 4`` at word
+``c*MAX_TAPS/4 + l/4``. History ring index a is in history bank ``a mod 4`` at
+word ``c*MAX_TAPS/4 + a/4``. Sample ``x(n-l)`` is at ring index
+``(w - l) mod L``, where w is the index at which x(n) was written. Pair t reads
+coefficient banks ``{0,1}`` when t is even and ``{2,3}`` when t is odd. The
+write-back of pair t happens in cycle ``J + 2 + t + W``, where ``W`` is odd and
+fixed in ``mh_filt``, so a write-back always falls on the bank pair that is not
+being read. No bank sees two accesses in one cycle.
+
+Record bus
+~~~~~~~~~~
+
+``mh_filt`` holds the result of a pass in a record register until the tail takes
+it (``rec_valid`` and ``rec_ready`` high). ``rec_taken`` is high in the cycle of
+that handshake. The credit of the job sequencer (one job outstanding) is
+returned by ``rec_taken``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Description
+   * - ``rec_valid``, ``rec_ready``, ``rec_taken``
+     - 1 each
+     - Handshake
+   * - ``rec_channel``, ``rec_subframe``, ``rec_wideband``
+     - 5, 1, 1
+     - Entry and mode of the pass
+   * - ``rec_rin``, ``rec_sin``, ``rec_oldest``
+     - 16 each
+     - x(n), d(n), masked x(n-L)
+   * - ``rec_y``, ``rec_e``, ``rec_sout``
+     - 16 each
+     - y(n), e(n), and Sout (d(n) when disabled, else e(n))
+   * - ``rec_l1``, ``rec_weighted``, ``rec_max_abs``
+     - 34, 41, 16
+     - N(n), Q(n), M(n)
+   * - ``rec_missing``, ``rec_mode``, ``rec_disable``
+     - 1, 2, 1
+     - Flags of the pass
+
+Output write
+~~~~~~~~~~~~
+
+``mh_frame`` writes Rout of a job into its output buffer when the job starts and
+Sout when ``sout_wr_valid`` arrives with ``sout_wr_channel``,
+``sout_wr_subframe`` and ``sout_wr_data``. Both set their entry's valid bit in
+the write half. In this release ``sout_wr_*`` is the record bus's
+``rec_taken``, ``rec_channel``, ``rec_subframe`` and ``rec_sout``.
+
+Events and statistics
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - Description
+   * - ``frame_accept``
+     - frame
+     - High in cycle T0 of an accepted strobe
+   * - ``frame_reject``
+     - frame
+     - High in cycle T0 of an ignored strobe
+   * - ``frame_load_valid``, ``frame_load``
+     - frame
+     - Pulse at the first idle cycle of a frame, with the cycle count
+   * - ``engine_busy``
+     - frame
+     - High from T0 of an accepted strobe until the engine is idle
+   * - ``underrun_map``, ``underrun_valid``
+     - frame
+     - 64 bits, bit ``2c+s`` for a missing sample, with a pulse in the sort
+       cycle
+   * - ``unexpected_valid``
+     - frame
+     - Pulse in the sort cycle when any unexpected entry exists
+   * - ``overrun_rin_valid``, ``overrun_rin_channel`` and the same for Sin
+     - frame
+     - Duplicate beat
+   * - ``illegal_rin``, ``illegal_sin``
+     - frame
+     - Beat for a channel at or above NUM_CHANNELS
+   * - ``drop_sout_valid``, ``drop_sout_channel`` and the same for Rout
+     - frame
+     - Dropped output sample
+   * - ``late_sout``, ``late_rout``
+     - frame
+     - Late handshake
+   * - ``stat_valid``, ``stat_channel``
+     - norm
+     - Statistics of a processed sample
+   * - ``stat_power``, ``stat_l1``, ``stat_state``
+     - norm
+     - 32, 32 and 8 bits, the CH_POWER, CH_L1 and CH_STATE values
+
+``mh_regs`` provides the active configuration as ``cfg_enable``,
+``cfg_wideband``, ``cfg_freeze``, ``cfg_bypass`` (bitmaps), ``cfg_mu``,
+``cfg_ka``, ``cfg_delta``, ``cfg_eps`` and ``cfg_far_floor``. The detector
+fields are provided as ``cfg_<register>`` buses of the register's width.
+
+RAM wrapper
+~~~~~~~~~~~
+
+``mh_ram_sp`` is the single-port RAM wrapper with parameters ``DEPTH`` and
+``WIDTH`` and ports ``clk``, ``en``, ``we``, ``addr``, ``wdata`` and ``rdata``.
+A read in cycle t returns data in cycle t+1. A write does not change
+``rdata``. The synthesis body builds the array from ``fakeram7_2048x39`` macros
+with an address decode and a registered select.
