@@ -931,7 +931,7 @@ valid in cycle ``J + 4 + t``.
    * - ``coef_wr_valid``, ``coef_wr_channel``, ``coef_wr_pair``
      - filt
      - mem
-     - Write-back of pair t (``coef_wr_pair`` is 9 bits)
+     - Write-back of pair t (``coef_wr_pair`` is 9 bits, taps 2t and 2t+1)
    * - ``coef_wr_data0``, ``coef_wr_data1``
      - filt
      - mem
@@ -1039,6 +1039,17 @@ Events and statistics
 ``cfg_wideband``, ``cfg_freeze``, ``cfg_bypass`` (bitmaps), ``cfg_mu``,
 ``cfg_ka``, ``cfg_delta``, ``cfg_eps`` and ``cfg_far_floor``. The detector
 fields are provided as ``cfg_<register>`` buses of the register's width.
+
+Reciprocal ports
+~~~~~~~~~~~~~~~~
+
+``mh_norm`` contains the shared reciprocal. Its own step computation has
+priority. The low-priority port is for the comfort-noise refit:
+``lp_recip_req`` and ``lp_recip_in`` (48 bits) request a reciprocal,
+``lp_recip_ready`` is high in the cycle in which the request is taken, and
+``lp_recip_valid`` pulses a fixed number of cycles later with ``lp_recip_mant``
+(16 bits) and ``lp_recip_exp`` (6 bits), in the order the requests were taken.
+In this release the port is tied off at the top level.
 
 RAM wrapper
 ~~~~~~~~~~~
