@@ -478,6 +478,51 @@ when the scalars of its channel are ready, so an early pass waits rather than
 using stale scalars. At the shipped parameters this wait only happens when a
 channel's two wideband passes are adjacent in the job order.
 
+Detector, NLP and tone rules
+----------------------------
+
+The double-talk detector, the nonlinear processor and the tone disabler are not
+part of this release. The following rules are fixed now because they constrain
+the units around them.
+
+* A sample whose Rin or Sin was missing holds every tracker: ERL, ERLE,
+  echo-path change, divergence, the background level and the comfort-noise
+  autocorrelations. A gap in Sin therefore never looks like divergence and never
+  clears a converged filter.
+* A lag product of the comfort-noise autocorrelation counts only when both of
+  its samples qualify in the same 10 ms block. A block refits only when at least
+  ``NLP_BACKGROUND.MIN_QUALIFY`` samples qualified, and a refit whose reflection
+  coefficients do not all have a magnitude below one keeps the previous filter.
+* When one Goertzel block inside a tone falls below the level threshold, the
+  tone timer is not restarted, and the phases of the valid blocks on each side
+  of it are compared after removing two blocks of expected advance. A phase
+  reversal in the middle of a block is therefore still found.
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - Variation of any output slot
+     - 0 cycles over 2,000 frames of mixed traffic
+   * - Frame load, all 32 channels wideband
+     - at most 36,000 of the 48,000 cycles of a frame
+   * - ERLE after 1 s of white-noise far end
+     - at least 30 dB
+   * - Fixed-point ERLE against a floating-point IPNLMS
+     - within 1 dB in every 10 ms window
+
+The ERLE target applies to sparse echo paths with up to 40 ms of pure delay,
+an ERL of 6 to 20 dB and near-end noise 50 dB below the far end. ERLE is
+measured before any nonlinear processing as the ratio of echo power to residual
+echo power over 10 ms windows, where the residual echo is e(n) minus the
+near-end noise that entered Sin. Leaving the noise out keeps the figure from
+being capped by the echo-to-noise ratio, which is only 30 dB at an ERL of 20 dB.
+The conventional ratio of Sin power to error power is reported as well.
+
 Registers
 ---------
 
