@@ -10,6 +10,7 @@
 `define MH_STEP_A_W 24
 `define MH_STEP_B_W 16
 `define MH_SHIFT_W 6
+`define MH_PAIR_W 9
 `define MH_ENERGY_W 41
 `define MH_L1_W 34
 `define MH_WEIGHTED_W 41
