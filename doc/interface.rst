@@ -988,7 +988,7 @@ word ``c*MAX_TAPS/4 + a/4``. Sample ``x(n-l)`` is at ring index
 ``(w - l) mod L``, where w is the index at which x(n) was written. Pair t reads
 coefficient banks ``{0,1}`` when t is even and ``{2,3}`` when t is odd. The
 write-back of pair t happens in cycle ``J + 2 + t + W``, where ``W`` is odd and
-fixed in ``mh_filt``, so a write-back always falls on the bank pair that is not
+fixed in ``mh_filt`` (``W = 9``), so a write-back always falls on the bank pair that is not
 being read. No bank sees two accesses in one cycle.
 
 Record bus
