@@ -1,0 +1,589 @@
+// Mahina-LEC register file
+
+`include "mh_defs.vh"
+
+module mh_regs #(
+    parameter integer NUM_CHANNELS = 32,
+    parameter integer MAX_TAPS = 1024
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire                      s_apb_psel,
+    input  wire                      s_apb_penable,
+    input  wire                      s_apb_pwrite,
+    // verilator lint_off UNUSEDSIGNAL
+    // Bits [1:0] of the byte address are ignored.
+    input  wire [`MH_APB_ADDR_W-1:0] s_apb_paddr,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire [`MH_APB_DATA_W-1:0] s_apb_pwdata,
+    output wire [`MH_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                      s_apb_pready,
+    output wire                      s_apb_pslverr,
+
+    output wire irq,
+
+    input wire                frame_accept,
+    input wire                frame_reject,
+    input wire                frame_load_valid,
+    input wire [        15:0] frame_load,
+    input wire                engine_busy,
+    input wire                underrun_valid,
+    input wire [        63:0] underrun_map,
+    input wire                unexpected_valid,
+    input wire                overrun_rin_valid,
+    input wire [`MH_CH_W-1:0] overrun_rin_channel,
+    input wire                overrun_sin_valid,
+    input wire [`MH_CH_W-1:0] overrun_sin_channel,
+    input wire                illegal_rin,
+    input wire                illegal_sin,
+    input wire                drop_sout_valid,
+    input wire [`MH_CH_W-1:0] drop_sout_channel,
+    input wire                drop_rout_valid,
+    input wire [`MH_CH_W-1:0] drop_rout_channel,
+    input wire                late_sout,
+    input wire                late_rout,
+
+    input wire                   stat_valid,
+    input wire [   `MH_CH_W-1:0] stat_channel,
+    input wire [           31:0] stat_power,
+    input wire [           31:0] stat_l1,
+    input wire [`MH_STATE_W-1:0] stat_state,
+
+    output wire [31:0] cfg_enable,
+    output wire [31:0] cfg_wideband,
+    output wire [31:0] cfg_freeze,
+    output wire [31:0] cfg_bypass,
+    output wire [15:0] cfg_mu,
+    output wire [15:0] cfg_ka,
+    output wire [31:0] cfg_delta,
+    output wire [31:0] cfg_eps,
+    output wire [31:0] cfg_far_floor,
+    output wire [31:0] chan_restart,
+    output wire [31:0] chan_clear
+);
+
+  localparam integer MapW = `MH_MAX_CHANNELS;
+  localparam integer DataW = `MH_APB_DATA_W;
+  localparam integer WordW = `MH_APB_ADDR_W - 2;
+  localparam integer OffsetW = 3;
+  localparam integer StatW = 32;
+  localparam integer CountW = `MH_COUNT_W;
+  localparam integer GlobalW = 32;
+
+  localparam [MapW-1:0] ChannelMask = {MapW{1'b1}} >> (MapW - NUM_CHANNELS);
+  localparam [2*MapW-1:0] SampleMask = {(2 * MapW) {1'b1}} >> (2 * (MapW - NUM_CHANNELS));
+  localparam integer TapsLog2 = $clog2(MAX_TAPS);
+  localparam [`MH_CH_W:0] ChannelLimit = NUM_CHANNELS[`MH_CH_W:0];
+  localparam [DataW-1:0] ConfigValue = {20'd0, TapsLog2[3:0], NUM_CHANNELS[7:0]};
+
+  // Reset values
+  localparam [15:0] MuReset = 16'h4000;
+  localparam [15:0] KaReset = 16'h8000;
+  localparam [31:0] DeltaReset = 32'h0001_0000;
+  localparam [31:0] EpsReset = 32'h0000_2000;
+  localparam [31:0] FarFloorReset = 32'h0000_2000;
+  localparam [31:0] DtdGeigelReset = 32'h00C8_4000;
+  localparam [19:0] DtdNccReset = 20'h6_C000;
+  localparam [31:0] EpcDetectReset = 32'h0190_0600;
+  localparam [31:0] EpcBoostReset = 32'h0640_8000;
+  localparam [31:0] DivergeReset = 32'h0320_FA00;
+  localparam [15:0] NlpGateReset = 16'h1200;
+  localparam [31:0] NlpRampReset = 32'h0040_0200;
+  localparam [7:0] NlpSmoothReset = 8'h08;
+  localparam [15:0] NlpQualifyReset = 16'h0040;
+  localparam [15:0] NlpCngReset = 16'h0001;
+  localparam [31:0] ToneCoefReset = 32'h9A7E_0F8A;
+  localparam [15:0] ToneBlockReset = 16'hA050;
+  localparam [31:0] ToneLevelReset = 32'h4000_0100;
+  localparam [23:0] ToneTimingReset = 24'h28_0A05;
+  localparam [31:0] ToneRotNbReset = 32'h0000_0000;
+  localparam [31:0] ToneRotWbReset = 32'h0000_0000;
+  localparam [15:0] ToneReleaseReset = 16'h0064;
+
+  // APB decode
+  reg [WordW-1:0] addr_reg;
+  wire [`MH_APB_ADDR_W-1:0] addr_byte;
+  wire channel_block;
+  wire [`MH_CH_W-1:0] addr_channel;
+  wire [`MH_APB_ADDR_W-1:0] addr_offset;
+  wire access;
+  wire write_done;
+  reg shadow_select;
+  reg read_mapped;
+  reg [DataW-1:0] read_data;
+
+  // Shadow and active configuration
+  reg [MapW-1:0] enable_shadow_reg;
+  reg [MapW-1:0] wideband_shadow_reg;
+  reg [MapW-1:0] freeze_shadow_reg;
+  reg [MapW-1:0] bypass_shadow_reg;
+  reg [MapW-1:0] nlp_enable_shadow_reg;
+  reg [MapW-1:0] tone_enable_shadow_reg;
+  reg [15:0] mu_shadow_reg;
+  reg [15:0] ka_shadow_reg;
+  reg [31:0] delta_shadow_reg;
+  reg [31:0] eps_shadow_reg;
+  reg [31:0] far_floor_shadow_reg;
+  reg [MapW-1:0] enable_active_reg;
+  reg [MapW-1:0] wideband_active_reg;
+  reg [MapW-1:0] freeze_active_reg;
+  reg [MapW-1:0] bypass_active_reg;
+  reg [15:0] mu_active_reg;
+  reg [15:0] ka_active_reg;
+  reg [31:0] delta_active_reg;
+  reg [31:0] eps_active_reg;
+  reg [31:0] far_floor_active_reg;
+  reg pending_reg;
+
+  // Detector, NLP and tone shadows
+  reg [31:0] dtd_geigel_reg;
+  reg [19:0] dtd_ncc_reg;
+  reg [31:0] epc_detect_reg;
+  reg [31:0] epc_boost_reg;
+  reg [31:0] diverge_reg;
+  reg [15:0] nlp_gate_reg;
+  reg [31:0] nlp_ramp_reg;
+  reg [7:0] nlp_smooth_reg;
+  reg [15:0] nlp_qualify_reg;
+  reg [15:0] nlp_cng_reg;
+  reg [31:0] tone_coef_reg;
+  reg [15:0] tone_block_reg;
+  reg [31:0] tone_level_reg;
+  reg [23:0] tone_timing_reg;
+  reg [31:0] tone_rot_nb_reg;
+  reg [31:0] tone_rot_wb_reg;
+  reg [15:0] tone_release_reg;
+
+  // Channel restart and clear
+  reg [MapW-1:0] clear_request_reg;
+  reg [MapW-1:0] clear_request_next;
+  reg [MapW-1:0] restart_pulse_reg;
+  reg [MapW-1:0] clear_pulse_reg;
+  wire [MapW-1:0] clear_request_set;
+
+  // Interrupts and global counters
+  reg [`MH_IRQ_W-1:0] irq_status_reg;
+  reg [`MH_IRQ_W-1:0] irq_enable_reg;
+  reg [`MH_IRQ_W-1:0] irq_set;
+  wire [`MH_IRQ_W-1:0] irq_clear;
+  reg irq_reg;
+  reg [GlobalW-1:0] frame_count_reg;
+  reg [GlobalW-1:0] strobe_err_count_reg;
+  reg [GlobalW-1:0] protocol_count_reg;
+  reg [GlobalW-1:0] late_sout_count_reg;
+  reg [GlobalW-1:0] late_rout_count_reg;
+  reg [15:0] frame_load_reg;
+  wire [1:0] protocol_step;
+  wire [2*MapW-1:0] underrun_samples;
+
+  // Per-channel registers
+  wire [MapW*`MH_STATE_W-1:0] snap_state_all;
+  wire [MapW*StatW-1:0] snap_power_all;
+  wire [MapW*StatW-1:0] snap_l1_all;
+  wire [MapW*CountW-1:0] underrun_count_all;
+  wire [MapW*CountW-1:0] overrun_count_all;
+  wire [MapW*CountW-1:0] drop_count_all;
+  wire [MapW-1:0] underrun_flags;
+  wire [MapW-1:0] overrun_flags;
+  wire [MapW-1:0] drop_flags;
+  wire underrun_flags_write;
+  wire overrun_flags_write;
+  wire drop_flags_write;
+
+  // Capture the address in the setup phase
+  //
+  // The address register has no reset and also loads while rst_n is low, so
+  // that an access phase in the first cycle after reset completes with the
+  // address of its setup phase. Reads and writes take the address from this
+  // register, which keeps paddr off the read path to prdata.
+  always @(posedge clk) begin
+    if (s_apb_psel && !s_apb_penable) begin
+      addr_reg <= s_apb_paddr[`MH_APB_ADDR_W-1:2];
+    end
+  end
+
+  assign addr_byte = {addr_reg, 2'b00};
+  assign channel_block = addr_reg[WordW-1:WordW-2] == 2'b01;
+  assign addr_channel = addr_reg[OffsetW+`MH_CH_W-1:OffsetW];
+  assign addr_offset = {{(`MH_APB_ADDR_W - OffsetW - 2) {1'b0}}, addr_reg[OffsetW-1:0], 2'b00};
+
+  // Complete every access phase outside reset
+  assign access = s_apb_psel && s_apb_penable && rst_n;
+  assign write_done = access && s_apb_pwrite;
+
+  // Classify shadowed addresses
+  always @(*) begin
+    case (addr_byte)
+      `MH_REG_CH_ENABLE, `MH_REG_CH_WIDEBAND, `MH_REG_CH_FREEZE, `MH_REG_CH_BYPASS,
+      `MH_REG_CH_NLP_ENABLE, `MH_REG_CH_TONE_ENABLE, `MH_REG_CH_CLEAR, `MH_REG_MU,
+      `MH_REG_ALPHA, `MH_REG_DELTA, `MH_REG_EPS, `MH_REG_FAR_FLOOR, `MH_REG_DTD_GEIGEL,
+      `MH_REG_DTD_NCC, `MH_REG_EPC_DETECT, `MH_REG_EPC_BOOST, `MH_REG_DIVERGE,
+      `MH_REG_NLP_GATE, `MH_REG_NLP_RAMP, `MH_REG_NLP_BACKGROUND, `MH_REG_NLP_CNG,
+      `MH_REG_TONE_COEF, `MH_REG_TONE_BLOCK, `MH_REG_TONE_LEVEL, `MH_REG_TONE_TIMING,
+      `MH_REG_TONE_ROT_NB, `MH_REG_TONE_ROT_WB, `MH_REG_TONE_RELEASE:
+      shadow_select = 1'b1;
+      default: shadow_select = 1'b0;
+    endcase
+  end
+
+  // Write shadow registers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_shadow_reg <= {MapW{1'b0}};
+      wideband_shadow_reg <= {MapW{1'b0}};
+      freeze_shadow_reg <= {MapW{1'b0}};
+      bypass_shadow_reg <= {MapW{1'b0}};
+      nlp_enable_shadow_reg <= {MapW{1'b0}};
+      tone_enable_shadow_reg <= {MapW{1'b0}};
+      mu_shadow_reg <= MuReset;
+      ka_shadow_reg <= KaReset;
+      delta_shadow_reg <= DeltaReset;
+      eps_shadow_reg <= EpsReset;
+      far_floor_shadow_reg <= FarFloorReset;
+    end else if (write_done) begin
+      case (addr_byte)
+        `MH_REG_CH_ENABLE: enable_shadow_reg <= s_apb_pwdata & ChannelMask;
+        `MH_REG_CH_WIDEBAND: wideband_shadow_reg <= s_apb_pwdata & ChannelMask;
+        `MH_REG_CH_FREEZE: freeze_shadow_reg <= s_apb_pwdata & ChannelMask;
+        `MH_REG_CH_BYPASS: bypass_shadow_reg <= s_apb_pwdata & ChannelMask;
+        `MH_REG_CH_NLP_ENABLE: nlp_enable_shadow_reg <= s_apb_pwdata & ChannelMask;
+        `MH_REG_CH_TONE_ENABLE: tone_enable_shadow_reg <= s_apb_pwdata & ChannelMask;
+        `MH_REG_MU: mu_shadow_reg <= s_apb_pwdata[15:0];
+        `MH_REG_ALPHA: ka_shadow_reg <= s_apb_pwdata[15:0];
+        `MH_REG_DELTA: delta_shadow_reg <= s_apb_pwdata;
+        `MH_REG_EPS: eps_shadow_reg <= s_apb_pwdata;
+        `MH_REG_FAR_FLOOR: far_floor_shadow_reg <= s_apb_pwdata;
+        default: ;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dtd_geigel_reg <= DtdGeigelReset;
+      dtd_ncc_reg <= DtdNccReset;
+      epc_detect_reg <= EpcDetectReset;
+      epc_boost_reg <= EpcBoostReset;
+      diverge_reg <= DivergeReset;
+      nlp_gate_reg <= NlpGateReset;
+      nlp_ramp_reg <= NlpRampReset;
+      nlp_smooth_reg <= NlpSmoothReset;
+      nlp_qualify_reg <= NlpQualifyReset;
+      nlp_cng_reg <= NlpCngReset;
+      tone_coef_reg <= ToneCoefReset;
+      tone_block_reg <= ToneBlockReset;
+      tone_level_reg <= ToneLevelReset;
+      tone_timing_reg <= ToneTimingReset;
+      tone_rot_nb_reg <= ToneRotNbReset;
+      tone_rot_wb_reg <= ToneRotWbReset;
+      tone_release_reg <= ToneReleaseReset;
+    end else if (write_done) begin
+      case (addr_byte)
+        `MH_REG_DTD_GEIGEL: dtd_geigel_reg <= s_apb_pwdata;
+        `MH_REG_DTD_NCC: dtd_ncc_reg <= s_apb_pwdata[19:0];
+        `MH_REG_EPC_DETECT: epc_detect_reg <= s_apb_pwdata;
+        `MH_REG_EPC_BOOST: epc_boost_reg <= s_apb_pwdata;
+        `MH_REG_DIVERGE: diverge_reg <= s_apb_pwdata;
+        `MH_REG_NLP_GATE: nlp_gate_reg <= s_apb_pwdata[15:0];
+        `MH_REG_NLP_RAMP: nlp_ramp_reg <= s_apb_pwdata;
+        `MH_REG_NLP_BACKGROUND: begin
+          nlp_smooth_reg  <= s_apb_pwdata[7:0];
+          nlp_qualify_reg <= s_apb_pwdata[31:16];
+        end
+        `MH_REG_NLP_CNG: nlp_cng_reg <= s_apb_pwdata[15:0];
+        `MH_REG_TONE_COEF: tone_coef_reg <= s_apb_pwdata;
+        `MH_REG_TONE_BLOCK: tone_block_reg <= s_apb_pwdata[15:0];
+        `MH_REG_TONE_LEVEL: tone_level_reg <= s_apb_pwdata;
+        `MH_REG_TONE_TIMING: tone_timing_reg <= s_apb_pwdata[23:0];
+        `MH_REG_TONE_ROT_NB: tone_rot_nb_reg <= s_apb_pwdata;
+        `MH_REG_TONE_ROT_WB: tone_rot_wb_reg <= s_apb_pwdata;
+        `MH_REG_TONE_RELEASE: tone_release_reg <= s_apb_pwdata[15:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Copy shadows at the strobe
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_active_reg <= {MapW{1'b0}};
+      wideband_active_reg <= {MapW{1'b0}};
+      freeze_active_reg <= {MapW{1'b0}};
+      bypass_active_reg <= {MapW{1'b0}};
+      mu_active_reg <= MuReset;
+      ka_active_reg <= KaReset;
+      delta_active_reg <= DeltaReset;
+      eps_active_reg <= EpsReset;
+      far_floor_active_reg <= FarFloorReset;
+    end else if (frame_accept) begin
+      enable_active_reg <= enable_shadow_reg;
+      wideband_active_reg <= wideband_shadow_reg;
+      freeze_active_reg <= freeze_shadow_reg;
+      bypass_active_reg <= bypass_shadow_reg;
+      mu_active_reg <= mu_shadow_reg;
+      ka_active_reg <= ka_shadow_reg;
+      delta_active_reg <= delta_shadow_reg;
+      eps_active_reg <= eps_shadow_reg;
+      far_floor_active_reg <= far_floor_shadow_reg;
+    end
+  end
+
+  // Track pending shadow writes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg <= 1'b0;
+    end else if (write_done && shadow_select) begin
+      pending_reg <= 1'b1;
+    end else if (frame_accept) begin
+      pending_reg <= 1'b0;
+    end
+  end
+
+  // Collect clear requests
+  //
+  // A request written in T0 is not taken at that strobe, so it stays pending
+  // for the next one even when the same bit is taken now.
+  assign clear_request_set = (write_done && addr_byte == `MH_REG_CH_CLEAR) ?
+      s_apb_pwdata & ChannelMask : {MapW{1'b0}};
+
+  always @(*) begin
+    clear_request_next = clear_request_reg;
+    if (frame_accept) begin
+      clear_request_next = {MapW{1'b0}};
+    end
+    clear_request_next = clear_request_next | clear_request_set;
+  end
+
+  // Pulse restarts and clears in T0+1
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_request_reg <= {MapW{1'b0}};
+      restart_pulse_reg <= {MapW{1'b0}};
+      clear_pulse_reg   <= {MapW{1'b0}};
+    end else begin
+      clear_request_reg <= clear_request_next;
+      if (frame_accept) begin
+        restart_pulse_reg <= enable_shadow_reg &
+            (~enable_active_reg | (wideband_shadow_reg ^ wideband_active_reg));
+        clear_pulse_reg <= clear_request_reg;
+      end else begin
+        restart_pulse_reg <= {MapW{1'b0}};
+        clear_pulse_reg   <= {MapW{1'b0}};
+      end
+    end
+  end
+
+  // Gather interrupt sources
+  assign underrun_samples = underrun_map & SampleMask;
+
+  always @(*) begin
+    irq_set = {`MH_IRQ_W{1'b0}};
+    irq_set[`MH_IRQ_STROBE_ERR] = frame_reject;
+    irq_set[`MH_IRQ_PROTOCOL] = illegal_rin | illegal_sin | unexpected_valid;
+    irq_set[`MH_IRQ_UNDERRUN] = underrun_valid & (|underrun_samples);
+    irq_set[`MH_IRQ_OVERRUN] = overrun_rin_valid | overrun_sin_valid;
+    irq_set[`MH_IRQ_DROP] = drop_sout_valid | drop_rout_valid;
+    irq_set[`MH_IRQ_LATE] = late_sout | late_rout;
+    irq_set[`MH_IRQ_FRAME] = frame_accept;
+  end
+
+  assign irq_clear = (write_done && addr_byte == `MH_REG_IRQ_STATUS) ?
+      s_apb_pwdata[`MH_IRQ_W-1:0] : {`MH_IRQ_W{1'b0}};
+
+  // Update interrupt status and enable
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_reg <= {`MH_IRQ_W{1'b0}};
+      irq_enable_reg <= {`MH_IRQ_W{1'b0}};
+      irq_reg <= 1'b0;
+    end else begin
+      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
+      if (write_done && addr_byte == `MH_REG_IRQ_ENABLE) begin
+        irq_enable_reg <= s_apb_pwdata[`MH_IRQ_W-1:0];
+      end
+      irq_reg <= |(irq_status_reg & irq_enable_reg);
+    end
+  end
+
+  assign irq = irq_reg & rst_n;
+
+  // Count global events
+  assign protocol_step = {1'b0, illegal_rin} + {1'b0, illegal_sin} + {1'b0, unexpected_valid};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_count_reg <= {GlobalW{1'b0}};
+      strobe_err_count_reg <= {GlobalW{1'b0}};
+      protocol_count_reg <= {GlobalW{1'b0}};
+      late_sout_count_reg <= {GlobalW{1'b0}};
+      late_rout_count_reg <= {GlobalW{1'b0}};
+      frame_load_reg <= 16'd0;
+    end else begin
+      frame_count_reg <= frame_count_reg + {{(GlobalW - 1) {1'b0}}, frame_accept};
+      strobe_err_count_reg <= strobe_err_count_reg + {{(GlobalW - 1) {1'b0}}, frame_reject};
+      protocol_count_reg <= protocol_count_reg + {{(GlobalW - 2) {1'b0}}, protocol_step};
+      late_sout_count_reg <= late_sout_count_reg + {{(GlobalW - 1) {1'b0}}, late_sout};
+      late_rout_count_reg <= late_rout_count_reg + {{(GlobalW - 1) {1'b0}}, late_rout};
+      if (frame_load_valid) begin
+        frame_load_reg <= frame_load;
+      end
+    end
+  end
+
+  // Decode flag clears
+  assign underrun_flags_write = write_done && addr_byte == `MH_REG_UNDERRUN_FLAGS;
+  assign overrun_flags_write = write_done && addr_byte == `MH_REG_OVERRUN_FLAGS;
+  assign drop_flags_write = write_done && addr_byte == `MH_REG_DROP_FLAGS;
+
+  // Instantiate channel registers
+  genvar channel;
+  generate
+    for (channel = 0; channel < MapW; channel = channel + 1) begin : g_channel
+      if (channel < NUM_CHANNELS) begin : g_used
+        wire stat_write;
+        wire [1:0] underrun_events;
+        wire [1:0] overrun_events;
+        wire [1:0] drop_events;
+
+        assign stat_write = stat_valid && stat_channel == channel;
+        assign underrun_events = underrun_valid ? underrun_map[2*channel+:2] : 2'b00;
+        assign overrun_events = {
+          overrun_sin_valid && overrun_sin_channel == channel,
+          overrun_rin_valid && overrun_rin_channel == channel
+        };
+        assign drop_events = {
+          drop_rout_valid && drop_rout_channel == channel,
+          drop_sout_valid && drop_sout_channel == channel
+        };
+
+        mh_regs_chan u_chan (
+            .clk(clk),
+            .rst_n(rst_n),
+            .frame_accept(frame_accept),
+            .stat_write(stat_write),
+            .stat_state(stat_state),
+            .stat_power(stat_power),
+            .stat_l1(stat_l1),
+            .underrun_events(underrun_events),
+            .overrun_events(overrun_events),
+            .drop_events(drop_events),
+            .underrun_flag_clear(underrun_flags_write && s_apb_pwdata[channel]),
+            .overrun_flag_clear(overrun_flags_write && s_apb_pwdata[channel]),
+            .drop_flag_clear(drop_flags_write && s_apb_pwdata[channel]),
+            .snap_state(snap_state_all[channel*`MH_STATE_W+:`MH_STATE_W]),
+            .snap_power(snap_power_all[channel*StatW+:StatW]),
+            .snap_l1(snap_l1_all[channel*StatW+:StatW]),
+            .underrun_count(underrun_count_all[channel*CountW+:CountW]),
+            .overrun_count(overrun_count_all[channel*CountW+:CountW]),
+            .drop_count(drop_count_all[channel*CountW+:CountW]),
+            .underrun_flag(underrun_flags[channel]),
+            .overrun_flag(overrun_flags[channel]),
+            .drop_flag(drop_flags[channel])
+        );
+      end else begin : g_unused
+        assign snap_state_all[channel*`MH_STATE_W+:`MH_STATE_W] = {`MH_STATE_W{1'b0}};
+        assign snap_power_all[channel*StatW+:StatW] = {StatW{1'b0}};
+        assign snap_l1_all[channel*StatW+:StatW] = {StatW{1'b0}};
+        assign underrun_count_all[channel*CountW+:CountW] = {CountW{1'b0}};
+        assign overrun_count_all[channel*CountW+:CountW] = {CountW{1'b0}};
+        assign drop_count_all[channel*CountW+:CountW] = {CountW{1'b0}};
+        assign underrun_flags[channel] = 1'b0;
+        assign overrun_flags[channel] = 1'b0;
+        assign drop_flags[channel] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // Select read data
+  //
+  // Every source is a register and the select comes from addr_reg, which keeps
+  // the read path to one multiplexer between flops and prdata.
+  always @(*) begin
+    read_data   = {DataW{1'b0}};
+    read_mapped = 1'b1;
+    if (channel_block) begin
+      read_mapped = {1'b0, addr_channel} < ChannelLimit;
+      case (addr_offset)
+        `MH_REG_CH_STATE:
+        read_data = {
+          {(DataW - `MH_STATE_W) {1'b0}}, snap_state_all[addr_channel*`MH_STATE_W+:`MH_STATE_W]
+        };
+        `MH_REG_CH_POWER: read_data = snap_power_all[addr_channel*StatW+:StatW];
+        `MH_REG_CH_L1: read_data = snap_l1_all[addr_channel*StatW+:StatW];
+        `MH_REG_CH_UNDERRUN_COUNT:
+        read_data = {{(DataW - CountW) {1'b0}}, underrun_count_all[addr_channel*CountW+:CountW]};
+        `MH_REG_CH_OVERRUN_COUNT:
+        read_data = {{(DataW - CountW) {1'b0}}, overrun_count_all[addr_channel*CountW+:CountW]};
+        `MH_REG_CH_DROP_COUNT:
+        read_data = {{(DataW - CountW) {1'b0}}, drop_count_all[addr_channel*CountW+:CountW]};
+        default: read_data = {DataW{1'b0}};
+      endcase
+    end else begin
+      case (addr_byte)
+        `MH_REG_ID: read_data = `MH_ID_VALUE;
+        `MH_REG_CONFIG: read_data = ConfigValue;
+        `MH_REG_STATUS: read_data = {30'd0, engine_busy, pending_reg};
+        `MH_REG_IRQ_STATUS: read_data = {{(DataW - `MH_IRQ_W) {1'b0}}, irq_status_reg};
+        `MH_REG_IRQ_ENABLE: read_data = {{(DataW - `MH_IRQ_W) {1'b0}}, irq_enable_reg};
+        `MH_REG_FRAME_COUNT: read_data = frame_count_reg;
+        `MH_REG_FRAME_LOAD: read_data = {16'd0, frame_load_reg};
+        `MH_REG_STROBE_ERR_COUNT: read_data = strobe_err_count_reg;
+        `MH_REG_PROTOCOL_COUNT: read_data = protocol_count_reg;
+        `MH_REG_LATE_SOUT_COUNT: read_data = late_sout_count_reg;
+        `MH_REG_LATE_ROUT_COUNT: read_data = late_rout_count_reg;
+        `MH_REG_UNDERRUN_FLAGS: read_data = underrun_flags;
+        `MH_REG_OVERRUN_FLAGS: read_data = overrun_flags;
+        `MH_REG_DROP_FLAGS: read_data = drop_flags;
+        `MH_REG_CH_ENABLE: read_data = enable_shadow_reg;
+        `MH_REG_CH_WIDEBAND: read_data = wideband_shadow_reg;
+        `MH_REG_CH_FREEZE: read_data = freeze_shadow_reg;
+        `MH_REG_CH_BYPASS: read_data = bypass_shadow_reg;
+        `MH_REG_CH_NLP_ENABLE: read_data = nlp_enable_shadow_reg;
+        `MH_REG_CH_TONE_ENABLE: read_data = tone_enable_shadow_reg;
+        `MH_REG_CH_CLEAR: read_data = clear_request_reg;
+        `MH_REG_MU: read_data = {16'd0, mu_shadow_reg};
+        `MH_REG_ALPHA: read_data = {16'd0, ka_shadow_reg};
+        `MH_REG_DELTA: read_data = delta_shadow_reg;
+        `MH_REG_EPS: read_data = eps_shadow_reg;
+        `MH_REG_FAR_FLOOR: read_data = far_floor_shadow_reg;
+        `MH_REG_DTD_GEIGEL: read_data = dtd_geigel_reg;
+        `MH_REG_DTD_NCC: read_data = {12'd0, dtd_ncc_reg};
+        `MH_REG_EPC_DETECT: read_data = epc_detect_reg;
+        `MH_REG_EPC_BOOST: read_data = epc_boost_reg;
+        `MH_REG_DIVERGE: read_data = diverge_reg;
+        `MH_REG_NLP_GATE: read_data = {16'd0, nlp_gate_reg};
+        `MH_REG_NLP_RAMP: read_data = nlp_ramp_reg;
+        `MH_REG_NLP_BACKGROUND: read_data = {nlp_qualify_reg, 8'd0, nlp_smooth_reg};
+        `MH_REG_NLP_CNG: read_data = {16'd0, nlp_cng_reg};
+        `MH_REG_TONE_COEF: read_data = tone_coef_reg;
+        `MH_REG_TONE_BLOCK: read_data = {16'd0, tone_block_reg};
+        `MH_REG_TONE_LEVEL: read_data = tone_level_reg;
+        `MH_REG_TONE_TIMING: read_data = {8'd0, tone_timing_reg};
+        `MH_REG_TONE_ROT_NB: read_data = tone_rot_nb_reg;
+        `MH_REG_TONE_ROT_WB: read_data = tone_rot_wb_reg;
+        `MH_REG_TONE_RELEASE: read_data = {16'd0, tone_release_reg};
+        default: read_mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // Drive the APB response
+  assign s_apb_pready = rst_n;
+  assign s_apb_pslverr = access && !read_mapped;
+  assign s_apb_prdata = (access && read_mapped) ? read_data : {DataW{1'b0}};
+
+  // Drive the active configuration
+  assign cfg_enable = enable_active_reg;
+  assign cfg_wideband = wideband_active_reg;
+  assign cfg_freeze = freeze_active_reg;
+  assign cfg_bypass = bypass_active_reg;
+  assign cfg_mu = mu_active_reg;
+  assign cfg_ka = ka_active_reg;
+  assign cfg_delta = delta_active_reg;
+  assign cfg_eps = eps_active_reg;
+  assign cfg_far_floor = far_floor_active_reg;
+  assign chan_restart = restart_pulse_reg;
+  assign chan_clear = clear_pulse_reg;
+
+endmodule

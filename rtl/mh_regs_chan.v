@@ -1,0 +1,117 @@
+// Mahina-LEC per-channel registers
+
+`include "mh_defs.vh"
+
+module mh_regs_chan (
+    input wire clk,
+    input wire rst_n,
+    input wire frame_accept,
+
+    input wire                   stat_write,
+    input wire [`MH_STATE_W-1:0] stat_state,
+    input wire [           31:0] stat_power,
+    input wire [           31:0] stat_l1,
+
+    input wire [1:0] underrun_events,
+    input wire [1:0] overrun_events,
+    input wire [1:0] drop_events,
+    input wire       underrun_flag_clear,
+    input wire       overrun_flag_clear,
+    input wire       drop_flag_clear,
+
+    output wire [`MH_STATE_W-1:0] snap_state,
+    output wire [           31:0] snap_power,
+    output wire [           31:0] snap_l1,
+    output wire [`MH_COUNT_W-1:0] underrun_count,
+    output wire [`MH_COUNT_W-1:0] overrun_count,
+    output wire [`MH_COUNT_W-1:0] drop_count,
+    output wire                   underrun_flag,
+    output wire                   overrun_flag,
+    output wire                   drop_flag
+);
+
+  reg [`MH_STATE_W-1:0] live_state_reg;
+  reg [31:0] live_power_reg;
+  reg [31:0] live_l1_reg;
+  reg [`MH_STATE_W-1:0] snap_state_reg;
+  reg [31:0] snap_power_reg;
+  reg [31:0] snap_l1_reg;
+
+  reg [`MH_COUNT_W-1:0] underrun_count_reg;
+  reg [`MH_COUNT_W-1:0] overrun_count_reg;
+  reg [`MH_COUNT_W-1:0] drop_count_reg;
+  reg underrun_flag_reg;
+  reg overrun_flag_reg;
+  reg drop_flag_reg;
+
+  wire [1:0] underrun_step;
+  wire [1:0] overrun_step;
+  wire [1:0] drop_step;
+
+  // Live statistics
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_state_reg <= {`MH_STATE_W{1'b0}};
+      live_power_reg <= 32'd0;
+      live_l1_reg <= 32'd0;
+    end else if (stat_write) begin
+      live_state_reg <= stat_state;
+      live_power_reg <= stat_power;
+      live_l1_reg <= stat_l1;
+    end
+  end
+
+  // Snapshot at the strobe
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snap_state_reg <= {`MH_STATE_W{1'b0}};
+      snap_power_reg <= 32'd0;
+      snap_l1_reg <= 32'd0;
+    end else if (frame_accept) begin
+      snap_state_reg <= live_state_reg;
+      snap_power_reg <= live_power_reg;
+      snap_l1_reg <= live_l1_reg;
+    end
+  end
+
+  // Count both event sources
+  assign underrun_step = {1'b0, underrun_events[0]} + {1'b0, underrun_events[1]};
+  assign overrun_step  = {1'b0, overrun_events[0]} + {1'b0, overrun_events[1]};
+  assign drop_step     = {1'b0, drop_events[0]} + {1'b0, drop_events[1]};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      underrun_count_reg <= {`MH_COUNT_W{1'b0}};
+      overrun_count_reg <= {`MH_COUNT_W{1'b0}};
+      drop_count_reg <= {`MH_COUNT_W{1'b0}};
+    end else begin
+      underrun_count_reg <= underrun_count_reg + {{(`MH_COUNT_W - 2) {1'b0}}, underrun_step};
+      overrun_count_reg <= overrun_count_reg + {{(`MH_COUNT_W - 2) {1'b0}}, overrun_step};
+      drop_count_reg <= drop_count_reg + {{(`MH_COUNT_W - 2) {1'b0}}, drop_step};
+    end
+  end
+
+  // Sticky flags, set wins over clear
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      underrun_flag_reg <= 1'b0;
+      overrun_flag_reg <= 1'b0;
+      drop_flag_reg <= 1'b0;
+    end else begin
+      underrun_flag_reg <= (underrun_flag_reg & ~underrun_flag_clear) | (|underrun_events);
+      overrun_flag_reg <= (overrun_flag_reg & ~overrun_flag_clear) | (|overrun_events);
+      drop_flag_reg <= (drop_flag_reg & ~drop_flag_clear) | (|drop_events);
+    end
+  end
+
+  assign snap_state = snap_state_reg;
+  assign snap_power = snap_power_reg;
+  assign snap_l1 = snap_l1_reg;
+  assign underrun_count = underrun_count_reg;
+  assign overrun_count = overrun_count_reg;
+  assign drop_count = drop_count_reg;
+  assign underrun_flag = underrun_flag_reg;
+  assign overrun_flag = overrun_flag_reg;
+  assign drop_flag = drop_flag_reg;
+
+endmodule
