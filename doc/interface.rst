@@ -445,7 +445,7 @@ the index of the most significant one of V. ``shift(V, j)`` is ``V << j`` for
     (r1,k1) = recip(D1)
     term1   = (KA * E(n)) >> (16 + lg)
     term2   = 0 if Q(n) = 0, else
-              shift(((KB * norm(Q)) >> 16) * r1, jq - k1 - 24)  jq = MSB index of Q
+              shift(((KB * norm(Q)) >> 16) * r1, jq - k1 - 8)   jq = MSB index of Q
     P       = min(term1 + term2, 2^48 - 1)
     D2      = min(P + DELTA, 2^48 - 1)
     (r2,k2) = recip(D2)

@@ -351,7 +351,7 @@ module mh_regs_sva #(
       cfg_eps == EpsReset && cfg_far_floor == FarFloorReset);
 
   a_bitmaps_masked :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
       ((cfg_enable | cfg_wideband | cfg_freeze | cfg_bypass | chan_restart | chan_clear) &
       ~ChannelMask) == '0);
 

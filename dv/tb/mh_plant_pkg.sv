@@ -1,0 +1,321 @@
+// Echo plant models
+
+package mh_plant_pkg;
+
+  typedef struct {
+    int  far_kind;
+    real far_dbfs;
+    real erl_db;
+    real delay_ms;
+    bit  wideband;
+    real noise_db;
+    int  near_kind;
+    real near_dbfs;
+  } mh_plant_cfg_t;
+
+  localparam int FarWhite = 0;
+  localparam int FarSpeech = 1;
+  localparam int FarSilence = 2;
+
+  localparam int NearNone = 0;
+  localparam int NearSpeech = 1;
+  localparam int NearClipped = 2;
+
+  localparam real Pi = 3.14159265358979323846;
+  localparam real FullScale = 32768.0;
+  localparam real TailMs = 64.0;
+
+  // Levels are dBFS with 0 dBFS at the RMS of a full-scale sine.
+  function automatic real dbfs_to_rms(real dbfs);
+    return FullScale / $sqrt(2.0) * (10.0 ** (dbfs / 20.0));
+  endfunction
+
+  function automatic shortint sat16_round(real value);
+    real rounded;
+    rounded = (value >= 0.0) ? $floor(value + 0.5) : -$floor(-value + 0.5);
+    if (rounded > 32767.0) return 16'sh7fff;
+    if (rounded < -32768.0) return 16'sh8000;
+    return shortint'($rtoi(rounded));
+  endfunction
+
+  // Seeded xorshift64* with Box-Muller normals
+  class mh_plant_rng;
+    longint unsigned state;
+    bit have_spare;
+    real spare;
+
+    function new(int unsigned seed, int unsigned stream);
+      longint unsigned z;
+      z = {32'h0, seed} * 64'h9e37_79b9_7f4a_7c15 + {32'h0, stream} * 64'hd1b5_4a32_d192_ed03
+          + 64'h6a09_e667_f3bc_c909;
+      z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+      z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
+      z = z ^ (z >> 31);
+      state = (z == 0) ? 64'h1 : z;
+      have_spare = 1'b0;
+      spare = 0.0;
+    endfunction
+
+    function longint unsigned next64();
+      state = state ^ (state >> 12);
+      state = state ^ (state << 25);
+      state = state ^ (state >> 27);
+      return state * 64'h2545_f491_4f6c_dd1d;
+    endfunction
+
+    // Uniform in (0, 1]
+    function real uniform();
+      longint unsigned bits53;
+      bits53 = next64() >> 11;
+      return (real'(longint'(bits53)) + 1.0) / 9007199254740992.0;
+    endfunction
+
+    function real range(real low, real high);
+      return low + (high - low) * uniform();
+    endfunction
+
+    function real gauss();
+      real radius;
+      real angle;
+      if (have_spare) begin
+        have_spare = 1'b0;
+        return spare;
+      end
+      radius = $sqrt(-2.0 * $ln(uniform()));
+      angle = 2.0 * Pi * uniform();
+      spare = radius * $sin(angle);
+      have_spare = 1'b1;
+      return radius * $cos(angle);
+    endfunction
+  endclass
+
+  // Speech-like talker: two formant resonators driven by noise or a pulse
+  // train, gated by a talk-spurt envelope, with unit RMS while talking
+  class mh_plant_talker;
+    mh_plant_rng rng;
+    real fs;
+    real level;
+    bit talking;
+    int remaining;
+    real envelope;
+    real envelope_rate;
+    real spurt_gain;
+    bit voiced;
+    int pitch_period;
+    int pitch_phase;
+    real a1[2];
+    real a2[2];
+    real y1[2];
+    real y2[2];
+    real filter_gain;
+
+    function new(int unsigned seed, int unsigned stream, real sample_rate, real rms);
+      rng = new(seed, stream);
+      fs = sample_rate;
+      level = rms;
+      envelope = 0.0;
+      envelope_rate = 1.0 - $exp(-1.0 / (0.005 * fs));
+      y1 = '{0.0, 0.0};
+      y2 = '{0.0, 0.0};
+      start_pause();
+      remaining = $rtoi(rng.range(0.0, 0.2) * fs);
+    endfunction
+
+    function void start_pause();
+      talking   = 1'b0;
+      remaining = $rtoi(rng.range(0.1, 0.5) * fs);
+    endfunction
+
+    // Draw a new spurt: length, level, formants and excitation
+    function void start_spurt();
+      real radius;
+      real impulse_energy;
+      real state1[2];
+      real state2[2];
+      real stage;
+      real value;
+      talking = 1'b1;
+      remaining = $rtoi(rng.range(0.15, 0.6) * fs);
+      spurt_gain = 10.0 ** (rng.range(-3.0, 3.0) / 20.0);
+      voiced = rng.uniform() < 0.4;
+      pitch_period = $rtoi(fs / rng.range(90.0, 220.0));
+      pitch_phase = 0;
+      radius = (fs > 10000.0) ? 0.95 : 0.9;
+      a1[0] = -2.0 * radius * $cos(2.0 * Pi * rng.range(300.0, 800.0) / fs);
+      a2[0] = radius * radius;
+      a1[1] = -2.0 * radius * $cos(2.0 * Pi * rng.range(1000.0, 2200.0) / fs);
+      a2[1] = radius * radius;
+
+      // Normalize the cascade to unit power gain from its impulse response
+      state1 = '{0.0, 0.0};
+      state2 = '{0.0, 0.0};
+      impulse_energy = 0.0;
+      for (int n = 0; n < 600; n++) begin
+        stage = (n == 0) ? 1.0 : 0.0;
+        for (int k = 0; k < 2; k++) begin
+          value = stage - a1[k] * state1[k] - a2[k] * state2[k];
+          state2[k] = state1[k];
+          state1[k] = value;
+          stage = value;
+        end
+        impulse_energy += stage * stage;
+      end
+      filter_gain = 1.0 / $sqrt(impulse_energy);
+    endfunction
+
+    function real next();
+      real excitation;
+      real stage;
+      real value;
+      real target;
+
+      if (remaining <= 0) begin
+        if (talking) start_pause();
+        else start_spurt();
+      end
+      remaining--;
+
+      // Excitation with unit power
+      if (talking && voiced) begin
+        excitation = (pitch_phase == 0) ? $sqrt(real'(pitch_period)) : 0.0;
+        excitation += 0.1 * rng.gauss();
+        pitch_phase = (pitch_phase + 1 >= pitch_period) ? 0 : pitch_phase + 1;
+      end else begin
+        excitation = rng.gauss();
+      end
+
+      stage = excitation;
+      for (int k = 0; k < 2; k++) begin
+        value = stage - a1[k] * y1[k] - a2[k] * y2[k];
+        y2[k] = y1[k];
+        y1[k] = value;
+        stage = value;
+      end
+
+      target = talking ? spurt_gain : 0.0;
+      envelope += (target - envelope) * envelope_rate;
+      return level * envelope * filter_gain * stage;
+    endfunction
+  endclass
+
+  class mh_plant_channel;
+    localparam int HistorySize = 2048;
+    localparam int HistoryMask = HistorySize - 1;
+
+    mh_plant_cfg_t channel_cfg;
+    int unsigned channel_seed;
+    real fs;
+    int tail_taps;
+    int delay_samples;
+    real path[$];
+    int history[HistorySize];
+    int position;
+    real far_rms;
+    real noise_rms;
+    mh_plant_rng far_rng;
+    mh_plant_rng noise_rng;
+    mh_plant_talker far_talker;
+    mh_plant_talker near_talker;
+
+    function new(int unsigned seed, mh_plant_cfg_t cfg);
+      channel_seed = seed;
+      channel_cfg = cfg;
+      fs = cfg.wideband ? 16000.0 : 8000.0;
+      tail_taps = $rtoi(TailMs * fs / 1000.0);
+      far_rms = dbfs_to_rms(cfg.far_dbfs);
+      noise_rms = far_rms * (10.0 ** (-cfg.noise_db / 20.0));
+      far_rng = new(seed, 1);
+      noise_rng = new(seed, 2);
+      far_talker = new(seed, 3, fs, far_rms);
+      if (cfg.near_kind == NearClipped) near_talker = new(seed, 4, fs, dbfs_to_rms(10.0));
+      else near_talker = new(seed, 4, fs, dbfs_to_rms(cfg.near_dbfs));
+      foreach (history[i]) history[i] = 0;
+      position = 0;
+      draw_path(seed, cfg.delay_ms);
+    endfunction
+
+    // Sparse path: pure delay, then a decaying tail of random sign. The
+    // delay is cut where the tail would not fit in the canceller's tail.
+    function void draw_path(int unsigned path_seed, real delay_ms);
+      mh_plant_rng rng;
+      int length;
+      real decay;
+      real energy;
+      real scale;
+      rng = new(path_seed, 5);
+      length = $rtoi(rng.range(2.0, 6.0) * fs / 1000.0);
+      if (length > tail_taps / 2) length = tail_taps / 2;
+      if (length < 1) length = 1;
+      delay_samples = $rtoi(delay_ms * fs / 1000.0 + 0.5);
+      if (delay_samples + length > tail_taps) delay_samples = tail_taps - length;
+      if (delay_samples < 0) delay_samples = 0;
+      decay = rng.range(0.5, 1.5) * fs / 1000.0;
+
+      path.delete();
+      energy = 0.0;
+      for (int k = 0; k < length; k++) begin
+        real tap;
+        tap = $exp(-real'(k) / decay) * rng.range(0.3, 1.0);
+        if (rng.uniform() < 0.5) tap = -tap;
+        path.push_back(tap);
+        energy += tap * tap;
+      end
+
+      // Scale to the echo return loss
+      scale = $sqrt((10.0 ** (-channel_cfg.erl_db / 10.0)) / energy);
+      foreach (path[k]) path[k] *= scale;
+    endfunction
+
+    // Limit the path to a shorter canceller, for runs at a small MAX_TAPS
+    function void set_tail_taps(int taps);
+      tail_taps = taps;
+      draw_path(channel_seed, channel_cfg.delay_ms);
+    endfunction
+
+    // New path with the same ERL and a delay drawn up to the configured one
+    function void jump_path(int unsigned seed);
+      mh_plant_rng rng;
+      rng = new(seed, 6);
+      draw_path(seed, rng.range(0.0, channel_cfg.delay_ms));
+    endfunction
+
+    // The argument name near is a C++ word, which Verilator mangles safely
+    /* verilator lint_off SYMRSVDWORD */
+    function void next(output shortint rin, output shortint sin, output real echo,
+                       output real noise, output real near);
+      /* verilator lint_on SYMRSVDWORD */
+      real far_sample;
+      int  base;
+
+      case (channel_cfg.far_kind)
+        FarWhite: far_sample = far_rms * far_rng.gauss();
+        FarSpeech: far_sample = far_talker.next();
+        FarSilence: far_sample = 0.0;
+        default: far_sample = 0.0;
+      endcase
+      rin = sat16_round(far_sample);
+      history[position] = int'(rin);
+
+      // Hybrid echo of the sent samples
+      echo = 0.0;
+      base = position - delay_samples;
+      foreach (path[k]) echo += path[k] * real'(history[(base-k)&HistoryMask]);
+      position = (position + 1) & HistoryMask;
+
+      case (channel_cfg.near_kind)
+        NearNone: near = 0.0;
+        NearSpeech: near = near_talker.next();
+        NearClipped: begin
+          near = near_talker.next();
+          if (near > 32767.0) near = 32767.0;
+          if (near < -32768.0) near = -32768.0;
+        end
+        default: near = 0.0;
+      endcase
+
+      noise = noise_rms * noise_rng.gauss();
+      sin   = sat16_round(echo + near + noise);
+    endfunction
+  endclass
+
+endpackage
