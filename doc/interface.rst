@@ -272,7 +272,8 @@ takes subframe 0 of every enabled channel in increasing channel order. Round 1
 takes subframe 1 of every enabled wideband channel in increasing channel order.
 Every enabled channel runs its full pass every sample, whether it adapts, is
 frozen or is bypassed, so the frame's cycle count depends only on the mode mix.
-The engine is idle once Sout and Rout of the last job are in the output buffer.
+The engine is idle once Sout and Rout of the last job are in the output buffer
+and the step scalars of every job of the frame have been written.
 ``FRAME_LOAD`` holds the number of cycles from T0 to the first idle cycle of the
 last accepted frame.
 
@@ -1090,9 +1091,10 @@ Reciprocal ports
 
 ``mh_norm`` contains the shared reciprocal. Its own step computation has
 priority. The low-priority port is for the comfort-noise refit:
-``lp_recip_req`` and ``lp_recip_in`` (48 bits) request a reciprocal,
-``lp_recip_ready`` is high in the cycle in which the request is taken, and
-``lp_recip_valid`` pulses a fixed number of cycles later with ``lp_recip_mant``
+``lp_recip_req`` and ``lp_recip_in`` (48 bits) request a reciprocal.
+``lp_recip_ready`` is high in every cycle in which the step computation does not
+use the reciprocal, and a request is taken in a cycle in which both are high.
+``lp_recip_valid`` pulses 12 cycles after the take with ``lp_recip_mant``
 (16 bits) and ``lp_recip_exp`` (6 bits), in the order the requests were taken.
 In this release the port is tied off at the top level.
 
