@@ -1,0 +1,150 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, by reviewers who had
+only the requirements and the plan, and again later against the plan and the
+requirements. Each finding below is a concrete failing case. The table gives
+its severity, the fix now in the specification and the test or run that covers
+it. Tests are the ``make test`` test names.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - At two channels of eight taps a pass lasts two cycles, so a second record
+       reaches the tail while the first is still being processed. The record is
+       lost, the channel never gets its scalars and the engine hangs.
+     - Serious
+     - A job starts only with a credit, returned when the tail takes the record.
+       The per-channel ready bits reset to nothing outstanding.
+     - ``small_wideband``, ``frame_load_wb``
+   * - R2
+     - RAM-held state after reset is garbage, so old coefficients and history
+       leak into the first samples of a channel.
+     - Serious
+     - Reset, enable and mode change restart the channel: history is masked by
+       a fill count, energy is zeroed and the coefficients are clear-pending.
+     - ``basic`` and every test from random initial state, ``enable_disable``
+   * - R3
+     - Subframe 1 beats that arrive before the strobe which makes a channel
+       wideband are discarded as unexpected, so the first wideband frame
+       outputs zeros.
+     - Serious
+     - Every beat is stored with a written bit and entries are sorted at the
+       swap by the configuration that becomes active there.
+     - ``mode_switch_all``, ``enable_disable``
+   * - R4
+     - A disabled or narrowbanded channel replays stale output entries in its
+       slots for ever.
+     - Serious
+     - Every valid bit of the new write half is cleared at each accepted strobe,
+       and both halves at reset.
+     - ``enable_disable``
+   * - R5
+     - A clear requested during double talk or a tone disable writes the taps
+       of a frozen or disabled channel.
+     - Serious
+     - A clear only sets clear-pending. It is performed by the first pass that
+       is neither disabled nor frozen. Precedence is disable, freeze, clear,
+       adapt.
+     - Tap-write invariant checker in every top-level run, ``random_traffic``
+       (commanded clear with freeze and bypass)
+   * - R6
+     - Background level measured while residual echo is present reads about
+       14 dB high, so comfort noise is too loud.
+     - Serious
+     - Background and autocorrelations are taken only in near-end silence with
+       the far end inactive for a whole tail.
+     - Not built yet (nonlinear processor)
+   * - R7
+     - The frame budget omitted the tail of the last record, strobe
+       registering and pass parity.
+     - Minor
+     - Budget corrected. The frame load is measured.
+     - ``frame_load_wb``
+   * - R8
+     - A beat held across a stall completes late, so slots measured at the
+       handshake move.
+     - Minor
+     - A slot is the cycle in which tvalid rises. Late handshakes are counted.
+     - ``long_stall``, slot checker in every top-level run
+   * - R9
+     - With a silent far end the correlation test never confirms double talk
+       and ERLE tracking reports an echo-path change.
+     - Minor
+     - Adaptation freezes while the far end is inactive. The detector rules
+       follow with the detector.
+     - Far-end floor in ``basic``. Detector part not built yet.
+   * - R10
+     - At an ERL of 20 dB the conventional ERLE is capped near 30 dB by the
+       near-end noise.
+     - Minor
+     - The target ERLE removes the plant's noise from the residual.
+     - ``erle``
+   * - R11
+     - An asynchronous frame sync moves every slot by a cycle.
+     - Minor
+     - The strobe is synchronous and registered once.
+     - Slot checker in every top-level run
+   * - R12
+     - Clearing a counter against its snapshot loses or repeats counts.
+     - Minor
+     - Superseded by S5: counters have no clear.
+     - ``port_errors``, ``random_traffic``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Normalizing by E(n)/L lets a proportionate filter diverge on pulse-like
+       voiced speech: with seven pulses in the window a dominant tap is
+       corrected about 18 times over.
+     - Serious
+     - The step uses the true x'Gx, formed from E(n) and the pass sum of
+       ``|h| x^2``. The floating-point reference uses the same equations.
+     - ``pulse_far_end``, ``erle``
+   * - S2
+     - A 10 ms block with a single qualifying sample gives an unstable or flat
+       comfort-noise filter.
+     - Serious
+     - Lag products count only when both samples qualify. A minimum count of
+       qualifying samples and a reflection-coefficient guard keep the previous
+       fit.
+     - Not built yet (nonlinear processor). Rule in the specification.
+   * - S3
+     - A gap in Sin drives the ERLE estimate negative and the divergence clear
+       erases a converged filter.
+     - Serious
+     - Every tracker holds on a sample with a missing input.
+     - Not built yet (double-talk detector). Rule in the specification.
+   * - S4
+     - A phase reversal in the middle of a Goertzel block cancels that block,
+       so no reversal is ever seen.
+     - Serious
+     - A single weak block inside a tone is bridged by comparing the blocks on
+       either side.
+     - Not built yet (tone disabler). Rule in the specification.
+   * - S5
+     - Clearing a live counter after reading its snapshot loses the events in
+       between, or counts them twice.
+     - Minor
+     - Counters are free-running and have no clear.
+     - ``port_errors``, ``random_traffic``

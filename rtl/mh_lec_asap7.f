@@ -1,0 +1,17 @@
++incdir+rtl
+rtl/asap7/mh_ram_sp.v
+rtl/mh_mem.v
+rtl/mh_filt_lane.v
+rtl/mh_filt_acc.v
+rtl/mh_filt.v
+rtl/mh_recip_seed.v
+rtl/mh_recip.v
+rtl/mh_norm_step.v
+rtl/mh_norm.v
+rtl/mh_frame_in.v
+rtl/mh_frame_seq.v
+rtl/mh_frame_out.v
+rtl/mh_frame.v
+rtl/mh_regs_chan.v
+rtl/mh_regs.v
+rtl/mh_lec.v
