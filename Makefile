@@ -11,7 +11,35 @@ MACRO_MODEL := dv/gate/fakeram7_2048x39.v
 RTL_SRC := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_F))
 WAIVERS := dv/lint/waivers.vlt
 
-.PHONY: all lint elab test clean
+RTL_DIR ?= rtl
+TB_SRC := dv/tb/mh_ref_pkg.sv dv/tb/mh_plant_pkg.sv dv/tb/mh_tb_pkg.sv \
+	dv/tb/mh_tb_tests_pkg.sv dv/tb/mh_lec_tb.sv
+CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
+UNIT_RTL := $(addprefix $(RTL_DIR)/,mh_ram_sp.v mh_mem.v mh_filt_lane.v mh_filt_acc.v mh_filt.v)
+UNIT_CHECKERS := dv/checkers/mh_filt_sva.sv dv/checkers/mh_mem_sva.sv
+SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+	-Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O2 -MAKEFLAGS OPT_FAST=-O2
+RUN_FLAGS := +verilator+rand+reset+2
+
+# Parameter sets of the top-level testbench
+CONFIG_ship :=
+CONFIG_mid := -GNUM_CHANNELS=8 -GMAX_TAPS=64 -GSLOT_FIRST=32 -GSLOT_PITCH=64
+CONFIG_small := -GNUM_CHANNELS=2 -GMAX_TAPS=8 -GSLOT_FIRST=4 -GSLOT_PITCH=2
+CONFIG_erle := -GNUM_CHANNELS=4 -GMAX_TAPS=1024 -GSLOT_FIRST=64 -GSLOT_PITCH=16
+CONFIG_unit := -GNUM_CHANNELS=32 -GMAX_TAPS=1024
+CONFIG_unitsmall := -GNUM_CHANNELS=2 -GMAX_TAPS=8
+
+# Tests as name@config, each run with seed 1 unless a seed follows
+TESTS := \
+	selftest@model \
+	filt_mem@unit filt_mem@unitsmall \
+	basic@mid random_traffic@mid random_traffic@mid:2 random_traffic@mid:3 \
+	reset_mid_traffic@mid reset_mid_traffic@mid:2 enable_disable@mid \
+	port_errors@mid port_errors@mid:2 strobe_errors@mid long_stall@mid long_stall@mid:2 \
+	small_wideband@small basic@ship mode_switch_all@ship frame_load_wb@ship \
+	slot_2000@ship erle@erle
+
+.PHONY: all lint elab test mutants synth clean
 
 all: lint elab test
 
@@ -32,6 +60,67 @@ elab: $(RTL_SRC)
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log dv/lint/elab.ys
 	@echo "elab: passed"
+
+# Build one testbench binary per parameter set
+$(BUILD)/rtl.f: $(RTL_F)
+	@mkdir -p $(BUILD)
+	sed 's|rtl/|$(RTL_DIR)/|' $(RTL_F) > $@
+
+$(BUILD)/sim_%/sim: $(BUILD)/rtl.f $(RTL_SRC) $(TB_SRC) $(CHECKERS)
+	@echo "build: testbench $*"
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(SIM_FLAGS) --top-module mh_lec_tb -f $(BUILD)/rtl.f $(TB_SRC) $(CHECKERS) \
+		$(CONFIG_$*) --Mdir $(BUILD)/sim_$* -o sim > $(BUILD)/sim_$*.build.log 2>&1 \
+		|| { tail -30 $(BUILD)/sim_$*.build.log; exit 1; }
+
+$(BUILD)/unit_%/sim: $(UNIT_RTL) dv/unit/mh_filt_mem_tb.sv $(UNIT_CHECKERS)
+	@echo "build: unit testbench $*"
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(SIM_FLAGS) --top-module mh_filt_mem_tb -I$(RTL_DIR) dv/unit/mh_filt_mem_tb.sv \
+		$(UNIT_RTL) $(UNIT_CHECKERS) $(CONFIG_$*) --Mdir $(BUILD)/unit_$* -o sim \
+		> $(BUILD)/unit_$*.build.log 2>&1 || { tail -30 $(BUILD)/unit_$*.build.log; exit 1; }
+
+$(BUILD)/model_selftest/sim: dv/tb/mh_ref_pkg.sv dv/tb/mh_ref_selftest.sv rtl/mh_defs.vh
+	@echo "build: reference model self-test"
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(SIM_FLAGS) --top-module mh_ref_selftest -Irtl dv/tb/mh_ref_pkg.sv \
+		dv/tb/mh_ref_selftest.sv --Mdir $(BUILD)/model_selftest -o sim \
+		> $(BUILD)/model_selftest.build.log 2>&1 || { tail -30 $(BUILD)/model_selftest.build.log; exit 1; }
+
+# Map each test to its binary
+binary = $(if $(filter model,$(2)),$(BUILD)/model_selftest/sim,$(if $(filter unit unitsmall,$(2)),$(BUILD)/unit_$(2)/sim,$(BUILD)/sim_$(2)/sim))
+test_name = $(word 1,$(subst @, ,$(1)))
+test_config = $(word 1,$(subst :, ,$(word 2,$(subst @, ,$(1)))))
+test_seed = $(or $(word 2,$(subst :, ,$(1))),1)
+TEST_LOGS := $(foreach t,$(TESTS),$(BUILD)/logs/$(subst :,_,$(t)).log)
+
+define test_rule
+$(BUILD)/logs/$(subst :,_,$(1)).log: $(call binary,$(call test_name,$(1)),$(call test_config,$(1)))
+	@mkdir -p $(BUILD)/logs $(BUILD)/dump
+	@scripts/run_test.sh $$@ $$< +TEST=$(call test_name,$(1)) +SEED=$(call test_seed,$(1)) \
+		+seed=$(call test_seed,$(1)) +verilator+seed+$(call test_seed,$(1)) $(RUN_FLAGS) \
+		+DUMPDIR=$(BUILD)/dump
+endef
+$(foreach t,$(TESTS),$(eval $(call test_rule,$(t))))
+
+# Run every test, the float reference on the ERLE dumps, and summarize
+test:
+	@rm -rf $(BUILD)/logs $(BUILD)/dump
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(TEST_LOGS) || true
+	@$(PYTHON) dv/model/ipnlms_float.py --summary $(BUILD)/dump/*.txt > $(BUILD)/logs/ipnlms_float.log 2>&1; \
+		echo "EXIT $$?" >> $(BUILD)/logs/ipnlms_float.log
+	@scripts/summarize.sh $(BUILD)/logs $(TESTS) ipnlms_float
+
+# Synthesize and time the full-size design on ASAP7 (outside CI)
+SYN_BUILD := $(abspath $(BUILD))/syn
+synth:
+	@mkdir -p $(SYN_BUILD)
+	cd $(SYN_BUILD) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+		DESIGN_CONFIG=$(CURDIR)/syn/config.mk NUM_CORES=$(JOBS) synth
+	cd $(SYN_BUILD) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+		DESIGN_CONFIG=$(CURDIR)/syn/config.mk RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
+		RUN_LOG_NAME_STEM=1_3_timing run
+	$(PYTHON) syn/report.py $(SYN_BUILD)
 
 clean:
 	rm -rf $(BUILD)

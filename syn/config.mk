@@ -1,0 +1,46 @@
+# Mahina-LEC OpenROAD flow configuration for ASAP7
+
+# Locate the repository from this file, so the flow runs from any build folder
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+REPO_DIR := $(abspath $(SYN_DIR)..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = mh_lec
+export DESIGN_NICKNAME = mh_lec
+
+# Take the sources from the RTL file list and swap in the macro body of the RAM wrapper
+RTL_LIST := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(REPO_DIR)/rtl/mh_lec.f)
+export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(filter-out rtl/mh_ram_sp.v,$(RTL_LIST)) rtl/asap7/mh_ram_sp.v)
+export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl
+export SDC_FILE = $(SYN_DIR)constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# Keep every module, because the flow would otherwise dissolve units whose own
+# logic is small (mh_frame and mh_filt) and lose their cell counts.
+export SYNTH_MINIMUM_KEEP_SIZE = 0
+
+# Leave out the platform's full-adder map. It places HAxp5 cells, which the
+# platform otherwise keeps on its dont-use list.
+export ADDER_MAP_FILE =
+
+# RAM macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2
