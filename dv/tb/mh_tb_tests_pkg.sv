@@ -1,0 +1,1934 @@
+// Mahina-LEC top-level tests
+
+`include "mh_defs.vh"
+
+// Cycle counts are longint and sizes int, and the mix is intended throughout
+/* verilator lint_off WIDTHEXPAND */
+
+package mh_tb_tests_pkg;
+
+  import mh_ref_pkg::*;
+  import mh_plant_pkg::*;
+  import mh_tb_pkg::*;
+
+  localparam bit [31:0] IrqAll = 32'h0000_07FF;
+  localparam int ShippedChannels = 32;
+  localparam int ShippedTaps = 1024;
+  localparam int ShippedFirst = 64;
+  localparam int ShippedPitch = 720;
+  localparam longint LoadTarget = 36000;
+  localparam longint LoadBudget = 34770;
+  localparam real ErleTarget = 30.0;
+
+  function automatic int popcount(bit [31:0] value);
+    int count;
+    count = 0;
+    for (int i = 0; i < 32; i++) count += value[i];
+    return count;
+  endfunction
+
+  function automatic int plusarg_int(string name, int fallback);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  virtual class mh_tb_test;
+    string name;
+    mh_tb_env env;
+    longint unsigned seed;
+    mh_tb_rng rng;
+    int frames;
+    longint base_frames;
+    bit [31:0] config_enable[longint];
+    bit [31:0] config_wideband[longint];
+    longint delivery_mark[2][MaxEntries];
+    longint quiet_reserve;
+
+    function new(string name);
+      this.name = name;
+      frames = 0;
+      base_frames = 0;
+      quiet_reserve = 120;
+    endfunction
+
+    pure virtual task run();
+
+    // Frame count and watchdog, after the environment exists
+    virtual function void configure();
+      rng = new(seed ^ 64'h5EED_0000_7E57_0000);
+      env.set_period(longint'(plusarg_int("PERIOD", int'(env.period))));
+    endfunction
+
+    function void set_watchdog(longint frame_count);
+      env.cycle_limit = (frame_count + 6) * env.period + 20000;
+    endfunction
+
+    function void note(string message);
+      env.log.note(message);
+    endfunction
+
+    function void fail(string message);
+      env.log.error(message);
+    endfunction
+
+    function void check(bit ok, string message);
+      if (!ok) fail(message);
+    endfunction
+
+    function bit [31:0] channel_mask();
+      return env.regs.channel_mask;
+    endfunction
+
+    // Fail early when the build does not have the sizes the test is written for
+    function bit require_sizes(int num_channels, int max_taps, int slot_first, int slot_pitch);
+      if (env.num_channels == num_channels && env.max_taps == max_taps &&
+          env.slot_first == slot_first && env.slot_pitch == slot_pitch) begin
+        return 1'b1;
+      end
+      env.log.fatal($sformatf(
+                    "test needs NUM_CHANNELS=%0d MAX_TAPS=%0d SLOT_FIRST=%0d SLOT_PITCH=%0d",
+                    num_channels,
+                    max_taps,
+                    slot_first,
+                    slot_pitch
+                    ));
+      return 1'b0;
+    endfunction
+
+    // Waiting
+    // Sleep to the falling edge before the target cycle, then sync to the model's tick. Waiting
+    // on the tick event every cycle costs more than the design itself.
+    task wait_until(longint cycle);
+      if (env.now >= cycle) return;
+      env.wake_cycle = cycle;
+      env.schedule();
+      /* verilator lint_off ZERODLY */
+      #((2 * cycle - 2) * HalfPeriod - $time);
+      /* verilator lint_on ZERODLY */
+      @(env.cycle_done);
+    endtask
+
+    task wait_cycles(longint cycles);
+      wait_until(env.now + cycles);
+    endtask
+
+    task wait_frames(int count);
+      longint target;
+      longint t0;
+      target = env.frame.frames_accepted + count;
+      while (env.frame.frames_accepted < target) begin
+        t0 = env.coming_t0();
+        if (t0 >= env.now) wait_until(t0 + 1);
+        else wait_cycles(256);
+      end
+    endtask
+
+    task wait_done(mh_tb_apb_op op);
+      while (!op.done) wait_cycles((env.apb.queue.size() > 0) ? 2 * env.apb.queue.size() : 1);
+    endtask
+
+    task wait_reset_done();
+      wait_until(env.reset_to + 1);
+    endtask
+
+    task wait_apb_idle();
+      while (env.apb.busy()) wait_cycles(1);
+    endtask
+
+    // Register access
+    task write(bit [11:0] addr, bit [31:0] data);
+      mh_tb_apb_op op;
+      op = env.queue_apb(1'b1, addr, data, -1);
+      wait_done(op);
+    endtask
+
+    task read(bit [11:0] addr, output bit [31:0] data);
+      mh_tb_apb_op op;
+      op = env.queue_apb(1'b0, addr, 0, -1);
+      wait_done(op);
+      data = op.rdata;
+    endtask
+
+    // Write whose access phase completes in the given cycle
+    task write_at(bit [11:0] addr, bit [31:0] data, longint target);
+      mh_tb_apb_op op;
+      wait_apb_idle();
+      if (target < env.now + 2) begin
+        fail($sformatf("cannot place a write at cycle %0d any more", target));
+        return;
+      end
+      op = env.queue_apb(1'b1, addr, data, target);
+      wait_done(op);
+      check(op.done_cycle == target, $sformatf(
+            "write to %s completed in cycle %0d, wanted %0d",
+            mh_tb_hex(
+                32'(addr)
+            ),
+            op.done_cycle,
+            target
+            ));
+    endtask
+
+    task expect_reg(bit [11:0] addr, bit [31:0] expected, string what);
+      bit [31:0] value;
+      read(addr, value);
+      check(value == expected, $sformatf(
+            "%s: read %s, expected %s", what, mh_tb_hex(value), mh_tb_hex(expected)));
+    endtask
+
+    task expect_field(bit [11:0] addr, bit [31:0] mask, bit [31:0] expected, string what);
+      bit [31:0] value;
+      read(addr, value);
+      check((value & mask) == (expected & mask), $sformatf(
+            "%s: read %s, expected %s under %s",
+            what,
+            mh_tb_hex(
+                value
+            ),
+            mh_tb_hex(
+                expected
+            ),
+            mh_tb_hex(
+                mask
+            )
+            ));
+    endtask
+
+    // Write and read back a shadowed register
+    task write_check(bit [11:0] addr, bit [31:0] data);
+      write(addr, data);
+      expect_reg(addr, data & env.regs.sh_mask[addr], $sformatf(
+                 "readback of %s", mh_tb_hex(32'(addr))));
+    endtask
+
+    function bit [11:0] channel_reg(int channel, bit [11:0] offset);
+      return env.regs.channel_addr(channel, offset);
+    endfunction
+
+    task read_config(string label);
+      bit [31:0] value;
+      foreach (env.regs.sh_mask[addr]) read(addr, value);
+      read(`MH_REG_CH_CLEAR, value);
+      read(`MH_REG_IRQ_ENABLE, value);
+    endtask
+
+    // Read every status word where no port event is near, so each read is exact
+    task check_quiet(string label);
+      bit [11:0] addrs[$];
+      mh_tb_apb_op ops[$];
+      longint start;
+      longint deadline;
+      int inexact;
+
+      env.regs.status_words(addrs);
+      for (int c = 0; c < env.num_channels; c++) begin
+        for (int word = 0; word < 8; word++) addrs.push_back(channel_reg(c, 12'(4 * word)));
+      end
+
+      // Finish the reads before the next strobe, leaving time for a few more
+      wait_apb_idle();
+      start = env.now;
+      if (env.strobes_on && env.next_t0() - 2 * addrs.size() - 16 - quiet_reserve > start) begin
+        start = env.next_t0() - 2 * addrs.size() - 16 - quiet_reserve;
+      end
+      wait_until(start);
+      deadline = env.now + 4 * env.regs.settle + 200;
+      while (!env.quiet()) begin
+        if (env.now > deadline) begin
+          fail($sformatf("%s: no quiet window for the register check", label));
+          return;
+        end
+        wait_cycles(1);
+      end
+
+      check(env.irq_prev == env.regs.irq_level(), $sformatf(
+            "%s: irq is %0d, expected %0d", label, env.irq_prev, env.regs.irq_level()));
+      // Queue every read so they run back to back
+      foreach (addrs[i]) ops.push_back(env.queue_apb(1'b0, addrs[i], 0, -1));
+      wait_done(ops[$]);
+      inexact = 0;
+      foreach (ops[i]) begin
+        if (!ops[i].exact) inexact++;
+        if (addrs[i] == `MH_REG_STATUS) begin
+          check(!ops[i].rdata[1], $sformatf(
+                "%s: STATUS.ENGINE_BUSY set at the end of the frame", label));
+        end
+      end
+      check(inexact == 0, $sformatf("%s: %0d register reads overlapped port events", label, inexact
+            ));
+    endtask
+
+    // Data sources
+    function void use_plant(int channel, int far_kind, real far_dbfs, real erl_db, real delay_ms,
+                            bit wideband, real noise_db);
+      mh_plant_cfg_t cfg;
+      mh_tb_plant_source plant;
+      cfg.far_kind = far_kind;
+      cfg.far_dbfs = far_dbfs;
+      cfg.erl_db = erl_db;
+      cfg.delay_ms = delay_ms;
+      cfg.wideband = wideband;
+      cfg.noise_db = noise_db;
+      cfg.near_kind = NearNone;
+      cfg.near_dbfs = -100.0;
+      plant = new(32'(seed) * 131 + 32'(channel) * 1009 + 17, cfg, env.max_taps);
+      env.traffic.source[channel] = plant;
+    endfunction
+
+
+    // Program the channel bitmaps and let the traffic follow them
+    task set_channels(bit [31:0] enable, bit [31:0] wideband, bit [31:0] freeze, bit [31:0] bypass);
+      write_check(`MH_REG_CH_ENABLE, enable);
+      write_check(`MH_REG_CH_WIDEBAND, wideband);
+      write_check(`MH_REG_CH_FREEZE, freeze);
+      write_check(`MH_REG_CH_BYPASS, bypass);
+      env.traffic.send_enable   = enable;
+      env.traffic.send_wideband = wideband;
+    endtask
+
+    // First strobe one period out, with a full interval of beats before it
+    task start_run();
+      env.start_strobes(env.now + env.period);
+      env.start_traffic();
+      base_frames = env.frame.frames_accepted;
+      note($sformatf("strobes every %0d cycles from cycle %0d", env.period, env.strobe_next));
+    endtask
+
+    function longint frame_number();
+      return env.frame.frames_accepted - base_frames;
+    endfunction
+
+    // Expected outputs per frame, from the configuration the test made active
+    function void expect_config_at(longint strobe, bit [31:0] enable, bit [31:0] wideband);
+      config_enable[strobe]   = enable;
+      config_wideband[strobe] = wideband;
+    endfunction
+
+    function void config_of(longint strobe, output bit [31:0] enable, output bit [31:0] wideband);
+      longint latest;
+      enable   = 0;
+      wideband = 0;
+      latest   = -1;
+      foreach (config_enable[key]) begin
+        if (key <= strobe && key > latest) begin
+          latest   = key;
+          enable   = config_enable[key];
+          wideband = config_wideband[key];
+        end
+      end
+    endfunction
+
+    function void mark_deliveries();
+      for (int s = 0; s < 2; s++) begin
+        for (int k = 0; k < MaxEntries; k++) delivery_mark[s][k] = env.frame.beats_per_entry[s][k];
+      end
+    endfunction
+
+    // Outputs of frame m carry the samples processed with the configuration of strobe m-1
+    function void check_deliveries(string label);
+      bit [31:0] enable;
+      bit [31:0] wideband;
+      longint expected;
+      longint seen;
+      config_of(frame_number() - 1, enable, wideband);
+      for (int s = 0; s < 2; s++) begin
+        for (int c = 0; c < env.num_channels; c++) begin
+          for (int sub = 0; sub < 2; sub++) begin
+            expected = (enable[c] && (sub == 0 || wideband[c])) ? 1 : 0;
+            seen = env.frame.beats_per_entry[s][2*c+sub] - delivery_mark[s][2*c+sub];
+            check(seen == expected, $sformatf(
+                  "%s: %s channel %0d subframe %0d sent %0d beats in frame %0d, expected %0d",
+                  label,
+                  (s == Sout) ? "Sout" : "Rout",
+                  c,
+                  sub,
+                  seen,
+                  frame_number(),
+                  expected
+                  ));
+          end
+        end
+      end
+      mark_deliveries();
+    endfunction
+
+    function bit [11:0] random_addr();
+      bit [11:0] globals[$];
+      int pick;
+      env.regs.status_words(globals);
+      foreach (env.regs.sh_mask[addr]) globals.push_back(addr);
+      pick = int'(rng.below(10));
+      if (pick < 5) return globals[rng.below(globals.size())] | 12'(rng.below(4));
+      if (pick < 8) return channel_reg(int'(rng.below(env.num_channels)), 12'(4 * rng.below(8)));
+      if (pick < 9) return 12'h02C + 12'(rng.below(4)) * 12'h010;
+      return 12'(rng.next());
+    endfunction
+
+    // Random value for a shadowed or other register, kept in a sane range for the step
+    function void random_write(output bit [11:0] addr, output bit [31:0] data);
+      int pick;
+      pick = int'(rng.below(16));
+      data = rng.next();
+      case (pick)
+        0, 1: begin
+          addr = `MH_REG_CH_ENABLE;
+          data = data & rng.next() & rng.next() | (rng.next() & rng.next());
+        end
+        2: addr = `MH_REG_CH_WIDEBAND;
+        3: begin
+          addr = `MH_REG_CH_FREEZE;
+          data = data & rng.next() & rng.next();
+        end
+        4: begin
+          addr = `MH_REG_CH_BYPASS;
+          data = data & rng.next() & rng.next();
+        end
+        5: begin
+          addr = `MH_REG_CH_CLEAR;
+          data = data & rng.next();
+        end
+        6: begin
+          addr = `MH_REG_MU;
+          data = 32'(rng.range(32'h0800, 32'hA000));
+        end
+        7: begin
+          addr = `MH_REG_ALPHA;
+          data = 32'(rng.range(0, 32'hFFFF));
+        end
+        8: begin
+          addr = `MH_REG_DELTA;
+          data = data >> rng.below(24);
+        end
+        9: begin
+          addr = `MH_REG_EPS;
+          data = data >> rng.range(8, 31);
+        end
+        10: begin
+          addr = `MH_REG_FAR_FLOOR;
+          data = data >> rng.range(12, 31);
+        end
+        11: addr = `MH_REG_DTD_GEIGEL + 12'(4 * rng.below(5));
+        12: addr = `MH_REG_NLP_GATE + 12'(4 * rng.below(4));
+        13: addr = `MH_REG_TONE_COEF + 12'(4 * rng.below(7));
+        14: addr = `MH_REG_IRQ_ENABLE;
+        default: addr = random_addr();
+      endcase
+    endfunction
+
+    // Common end checks
+    virtual task finish();
+      note($sformatf(
+           "%0d beats compared, %0d delivered, %0d dropped, %0d late, %0d reads (%0d in an event window), %0d writes",
+           env.frame.beats_compared,
+           env.frame.beats_delivered[Sout] + env.frame.beats_delivered[Rout],
+           env.frame.beats_dropped[Sout] + env.frame.beats_dropped[Rout],
+           env.frame.beats_late[Sout] + env.frame.beats_late[Rout],
+           env.reads_checked,
+           env.reads_inexact,
+           env.writes_done
+           ));
+      note($sformatf(
+           "%0d input beats sent, %0d samples processed, %0d strobes sent, %0d accepted, %0d ignored",
+           env.traffic.beats_sent,
+           env.frame.samples_processed,
+           env.strobe_pulses,
+           env.frame.frames_accepted,
+           env.frame.strobes_ignored
+           ));
+      note($sformatf("models ran in %0d of %0d cycles", env.ticks, env.now));
+      note($sformatf(
+           "slot variation %0d cycles, largest deviation from the slot table %0d cycles over %0d beats",
+           env.frame.slot_variation(),
+           env.frame.slot_deviation_max,
+           env.frame.slots_measured
+           ));
+      check(env.frame.slot_deviation_max == 0, "an output beat left outside its slot");
+      check(env.frame.beats_compared > 0, "no output beat was compared");
+      check(env.reads_checked > 0, "no register read was checked");
+    endtask
+  endclass
+
+  // A few channels of each mode, every beat and register checked
+  class mh_tb_test_basic extends mh_tb_test;
+    function new();
+      super.new("basic");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = plusarg_int("FRAMES", 6);
+      set_watchdog(frames);
+    endfunction
+
+    virtual task run();
+      bit [31:0] enable;
+      bit [31:0] wideband;
+      bit [31:0] freeze;
+      bit [31:0] bypass;
+      int middle;
+      int last;
+      longint samples;
+
+      wait_reset_done();
+      note("reading reset values");
+      expect_reg(`MH_REG_ID, `MH_ID_VALUE, "ID");
+      expect_reg(`MH_REG_CONFIG, {20'h0, 4'($clog2(env.max_taps)), 8'(env.num_channels)}, "CONFIG");
+      read_config("reset values");
+      check_quiet("after reset");
+
+      // Pick the channel mix
+      middle = env.num_channels / 2;
+      last = env.num_channels - 1;
+      enable = 0;
+      wideband = 0;
+      freeze = 0;
+      bypass = 0;
+      enable[0] = 1'b1;
+      enable[1] = 1'b1;
+      wideband[1] = 1'b1;
+      enable[middle] = 1'b1;
+      freeze[middle] = 1'b1;
+      enable[last] = 1'b1;
+      wideband[last] = 1'b1;
+      if (env.num_channels >= 4) begin
+        enable[2]   = 1'b1;
+        wideband[2] = 1'b1;
+        bypass[2]   = 1'b1;
+      end
+      use_plant(0, FarWhite, -20.0, 10.0, 4.0, 1'b0, 40.0);
+      use_plant(1, FarSpeech, -18.0, 15.0, 12.0, 1'b1, 45.0);
+      use_plant(last, FarWhite, -12.0, 6.0, 30.0, 1'b1, 50.0);
+
+      note("programming the channels");
+      set_channels(enable, wideband, freeze, bypass);
+      write_check(`MH_REG_MU, 32'h0000_6000);
+      write_check(`MH_REG_DELTA, 32'h0000_8000);
+      write(`MH_REG_IRQ_ENABLE, IrqAll);
+      expect_reg(`MH_REG_IRQ_ENABLE, IrqAll, "IRQ_ENABLE");
+      expect_field(`MH_REG_STATUS, 32'h1, 32'h1, "STATUS.PENDING after shadow writes");
+      expect_config_at(1, enable, wideband);
+
+      start_run();
+      mark_deliveries();
+      for (int f = 1; f <= frames; f++) begin
+        wait_frames(1);
+        note($sformatf("frame %0d of %0d", f, frames));
+        if (f == 1) expect_field(`MH_REG_STATUS, 32'h1, 32'h0, "STATUS.PENDING after the strobe");
+        check_quiet($sformatf("frame %0d", f));
+        check_deliveries("basic");
+      end
+
+      // Explicit totals
+      samples = popcount(enable) + popcount(enable & wideband);
+      check(env.frame.beats_delivered[Sout] == (frames - 1) * samples, $sformatf(
+            "%0d Sout beats, expected %0d", env.frame.beats_delivered[Sout], (frames - 1) * samples
+            ));
+      check(env.frame.beats_delivered[Rout] == (frames - 1) * samples, $sformatf(
+            "%0d Rout beats, expected %0d", env.frame.beats_delivered[Rout], (frames - 1) * samples
+            ));
+      expect_reg(`MH_REG_FRAME_COUNT, 32'(frames), "FRAME_COUNT");
+      expect_reg(`MH_REG_STROBE_ERR_COUNT, 0, "STROBE_ERR_COUNT");
+      expect_reg(`MH_REG_PROTOCOL_COUNT, 0, "PROTOCOL_COUNT");
+      expect_reg(`MH_REG_UNDERRUN_FLAGS, 0, "UNDERRUN_FLAGS");
+      expect_reg(`MH_REG_DROP_FLAGS, 0, "DROP_FLAGS");
+    endtask
+  endclass
+
+  // Mixed modes with faults, stalls and register writes at any time
+  class mh_tb_test_random_traffic extends mh_tb_test;
+    function new();
+      super.new("random_traffic");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = plusarg_int("FRAMES", 40);
+      set_watchdog(frames);
+    endfunction
+
+    task random_read();
+      bit [31:0] value;
+      read(random_addr(), value);
+    endtask
+
+    // Idle with random reads until the cycle before a planned write
+    task reads_until(longint cycle);
+      while (env.now + 10 < cycle) begin
+        if (rng.chance(300)) random_read();
+        else
+          wait_cycles(rng.range(1, int'((cycle - env.now - 10 < 300) ? cycle - env.now - 10 : 300)
+                      ));
+      end
+    endtask
+
+    task placed_write(longint target);
+      bit [11:0] addr;
+      bit [31:0] data;
+      random_write(addr, data);
+      write_at(addr, data, target);
+      if ((addr & 12'hFFC) == `MH_REG_CH_ENABLE) env.traffic.send_enable = data;
+      if ((addr & 12'hFFC) == `MH_REG_CH_WIDEBAND) env.traffic.send_wideband = data;
+    endtask
+
+    // Writes and reads at random cycles up to the quiet window
+    task frame_writes();
+      longint targets[$];
+      longint last;
+      int count;
+
+      last  = env.next_t0() - env.traffic.tail - 40;
+      count = rng.range(0, 3);
+      for (int i = 0; i < count; i++) begin
+        if (last > env.now + 40)
+          targets.push_back(env.now + 20 + longint'(rng.below(int'(last - env.now - 40))));
+      end
+      targets.sort();
+      for (int i = 1; i < targets.size(); i++) begin
+        if (targets[i] < targets[i-1] + 2) targets[i] = targets[i-1] + 2;
+      end
+      foreach (targets[i]) begin
+        reads_until(targets[i]);
+        placed_write(targets[i]);
+      end
+      reads_until(last);
+    endtask
+
+    virtual task run();
+      bit [31:0] enable;
+      bit [31:0] wideband;
+      bit [31:0] clear;
+      longint stall_from;
+      int stream;
+      bit in_frame;
+
+      wait_reset_done();
+      enable   = rng.next() | rng.next();
+      wideband = rng.next();
+      for (int c = 0; c < env.num_channels; c += 3) begin
+        use_plant(c, (c % 2 == 1) ? FarSpeech : FarWhite, -10.0 - real'(c % 12),
+                  6.0 + real'(c % 15), real'(c % 8), 1'b0, 40.0);
+      end
+      set_channels(enable & channel_mask(), wideband & channel_mask(), rng.next() & rng.next(),
+                   rng.next() & rng.next() & rng.next());
+      write(`MH_REG_IRQ_ENABLE, rng.next());
+      env.traffic.missing_permille = 8;
+      env.traffic.duplicate_permille = 8;
+      env.traffic.illegal_permille = 40;
+      env.traffic.unexpected_permille = 30;
+      env.sink[Sout].ready_permille = 850;
+      env.sink[Rout].ready_permille = 900;
+      start_run();
+
+      in_frame = 1'b0;
+      for (int f = 1; f <= frames; f++) begin
+        if (!in_frame) wait_frames(1);
+        in_frame = 1'b0;
+        if (f % 5 == 1) note($sformatf("frame %0d of %0d", f, frames));
+
+        // Occasional long stall
+        if (rng.chance(300)) begin
+          stall_from = env.now + longint'(rng.below(int'(env.last_slot_offset())));
+          stream = rng.range(0, 1);
+          env.sink[stream].add_stall(stall_from, stall_from + rng.range(
+                                     2 * env.slot_pitch + 10, 8 * env.slot_pitch + 50));
+        end
+
+        frame_writes();
+        check_quiet($sformatf("frame %0d", f));
+
+        // Clear some flags where no event is near
+        if (rng.chance(400)) begin
+          clear = rng.next();
+          case (rng.below(
+              4
+          ))
+            0: write(`MH_REG_IRQ_STATUS, clear);
+            1: write(`MH_REG_UNDERRUN_FLAGS, clear);
+            2: write(`MH_REG_OVERRUN_FLAGS, clear);
+            default: write(`MH_REG_DROP_FLAGS, clear);
+          endcase
+        end
+
+        // A write in the last cycle before the strobe or in the strobe cycle
+        if (f < frames) begin
+          case (rng.below(
+              3
+          ))
+            0: placed_write(env.next_t0() - 1);
+            1: begin
+              placed_write(env.next_t0());
+              in_frame = 1'b1;
+            end
+            default: ;
+          endcase
+        end
+      end
+      check(env.frame.beats_dropped[Sout] + env.frame.beats_dropped[Rout] > 0,
+            "the stalls dropped nothing");
+    endtask
+  endclass
+
+  // Reset in mid-frame with traffic on every port, then a transfer in the first cycle
+  class mh_tb_test_reset_mid_traffic extends mh_tb_test;
+    bit [31:0] enable;
+    bit [31:0] wideband;
+
+    function new();
+      super.new("reset_mid_traffic");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = plusarg_int("FRAMES", 3);
+      set_watchdog(3 * frames + 6);
+    endfunction
+
+    task program_channels();
+      set_channels(enable, wideband, 0, 0);
+      write(`MH_REG_IRQ_ENABLE, IrqAll);
+    endtask
+
+    task traffic_frames(int count);
+      bit [31:0] value;
+      for (int f = 0; f < count; f++) begin
+        wait_frames(1);
+        note($sformatf("frame %0d after the last reset", f + 1));
+        repeat (20) begin
+          wait_cycles(rng.range(10, 200));
+          read(random_addr(), value);
+        end
+        check_quiet("traffic frame");
+      end
+    endtask
+
+    task reset_in_traffic(bit write_first);
+      longint start;
+      longint length;
+      longint released;
+      mh_tb_apb_op first;
+      mh_tb_apb_op second;
+      bit [31:0] value;
+
+      wait_frames(1);
+      start = env.frame.t0 + longint'(rng.range(int'(env.period / 4), int'(env.period / 2)));
+      length = write_first ? rng.range(3, 6) : rng.range(12, 30);
+      released = start + length;
+
+      // Register traffic up to the reset
+      while (env.now < start - 40) begin
+        wait_cycles(rng.range(1, 20));
+        read(random_addr(), value);
+      end
+      wait_apb_idle();
+
+      // Stall the outputs into the reset and keep a beat waiting on each input
+      env.sink[Sout].add_stall(start - 30, released);
+      env.sink[Rout].add_stall(start - 30, released);
+      env.add_beat(Rin, start + 1, 0, 0, 16'(rng.next()));
+      env.add_beat(Sin, start + 1, 0, 0, 16'(rng.next()));
+
+      // An APB transfer stuck in its access phase through the reset
+      if (write_first) begin
+        first  = env.queue_apb(1'b1, `MH_REG_MU, 32'h0000_5A5A, start + 1);
+        second = env.queue_apb(1'b0, `MH_REG_MU, 0, -1);
+      end else begin
+        first  = env.queue_apb(1'b0, `MH_REG_MU, 0, start + 1);
+        second = env.queue_apb(1'b1, `MH_REG_DELTA, 32'h0000_1234, -1);
+      end
+
+      env.apply_reset(start, length);
+      note($sformatf("reset from cycle %0d for %0d cycles", start, length));
+      wait_until(released + 1);
+
+      // First cycle after reset
+      check(env.accept_cycle[Rin] == released, $sformatf(
+            "Rin beat accepted in cycle %0d, expected the first cycle after reset %0d",
+            env.accept_cycle[Rin],
+            released
+            ));
+      check(env.accept_cycle[Sin] == released, $sformatf(
+            "Sin beat accepted in cycle %0d, expected the first cycle after reset %0d",
+            env.accept_cycle[Sin],
+            released
+            ));
+      check(first.done && first.done_cycle == released, $sformatf(
+            "APB transfer held through reset completed in cycle %0d, expected %0d",
+            first.done_cycle,
+            released
+            ));
+      wait_done(second);
+      check(second.done_cycle == released + 2, $sformatf(
+            "APB transfer after reset completed in cycle %0d, expected %0d",
+            second.done_cycle,
+            released + 2
+            ));
+      if (write_first) begin
+        check(second.rdata == 32'h0000_5A5A, $sformatf(
+              "MU read %s after the reset write", mh_tb_hex(second.rdata)));
+      end else begin
+        check(first.rdata == 32'h0000_4000, $sformatf(
+              "MU read %s in the first cycle after reset", mh_tb_hex(first.rdata)));
+      end
+
+      // Reset state before the next strobe
+      expect_reg(`MH_REG_FRAME_COUNT, 0, "FRAME_COUNT after reset");
+      expect_reg(channel_reg(0, `MH_REG_CH_STATE), 0, "CH_STATE after reset");
+      program_channels();
+      check_quiet("after reset");
+    endtask
+
+    virtual task run();
+      wait_reset_done();
+      enable   = 32'h0000_00F7 & channel_mask();
+      wideband = 32'h0000_0036 & channel_mask();
+      use_plant(0, FarWhite, -15.0, 10.0, 2.0, 1'b0, 45.0);
+      use_plant(1, FarWhite, -15.0, 12.0, 3.0, 1'b1, 45.0);
+      program_channels();
+      start_run();
+      traffic_frames(frames);
+
+      note("reset with a write in the first cycle after it");
+      reset_in_traffic(1'b1);
+      traffic_frames(frames);
+
+      note("reset with a read in the first cycle after it");
+      reset_in_traffic(1'b0);
+      traffic_frames(frames);
+      expect_reg(`MH_REG_FRAME_COUNT, 32'(frames), "FRAME_COUNT since the last reset");
+    endtask
+  endclass
+
+  // Every channel between narrowband and wideband at one strobe
+  class mh_tb_test_mode_switch_all extends mh_tb_test;
+    function new();
+      super.new("mode_switch_all");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = 10;
+      set_watchdog(frames);
+    endfunction
+
+    task expect_clean(string label, bit [31:0] protocol);
+      expect_reg(`MH_REG_UNDERRUN_FLAGS, 0, {label, ": UNDERRUN_FLAGS"});
+      expect_reg(`MH_REG_PROTOCOL_COUNT, protocol, {label, ": PROTOCOL_COUNT"});
+      for (int c = 0; c < env.num_channels; c++) begin
+        expect_reg(channel_reg(c, `MH_REG_CH_UNDERRUN_COUNT), 0, $sformatf(
+                   "%s: CH_UNDERRUN_COUNT of channel %0d", label, c));
+      end
+    endtask
+
+    virtual task run();
+      bit [31:0] all;
+      bit in_frame;
+
+      wait_reset_done();
+      all = channel_mask();
+      for (int c = 0; c < env.num_channels; c += 4) begin
+        use_plant(c, FarWhite, -15.0, 6.0 + real'(c % 15), 1.0 + real'(c), 1'b0, 50.0);
+      end
+      set_channels(all, 0, 0, 0);
+      expect_config_at(1, all, 0);
+      start_run();
+      mark_deliveries();
+
+      // Beats of capture frame k are sorted at strobe k+1 and sent from strobe k
+      in_frame = 1'b0;
+      for (int f = 1; f <= frames; f++) begin
+        if (!in_frame) wait_frames(1);
+        in_frame = 1'b0;
+        note($sformatf("frame %0d of %0d", f, frames));
+        case (f)
+          1: env.traffic.send_wideband = all;
+          4: env.traffic.send_wideband = 0;
+          6: env.traffic.send_wideband = all;
+          default: ;
+        endcase
+        check_quiet($sformatf("frame %0d", f));
+        check_deliveries($sformatf("frame %0d", f));
+        case (f)
+          // Wideband from strobe 3, written in its T0-1
+          2: begin
+            write_at(`MH_REG_CH_WIDEBAND, all, env.next_t0() - 1);
+            expect_config_at(3, all, all);
+          end
+          3: expect_clean("after the switch to wideband", 0);
+
+          // Narrowband from strobe 6, written in its T0-1
+          5: begin
+            write_at(`MH_REG_CH_WIDEBAND, 0, env.next_t0() - 1);
+            expect_config_at(6, all, 0);
+          end
+          6: expect_clean("after the switch to narrowband", 0);
+
+          // Written in T0 of strobe 8, so wideband from strobe 9 and one swap with unexpected beats
+          7: begin
+            write_at(`MH_REG_CH_WIDEBAND, all, env.next_t0());
+            expect_config_at(9, all, all);
+            in_frame = 1'b1;
+          end
+          8: expect_clean("after the write in T0", 1);
+          default: ;
+        endcase
+      end
+      expect_clean("end", 1);
+    endtask
+  endclass
+
+  // Late enable, disable and a wideband channel going narrowband in mid-traffic
+  class mh_tb_test_enable_disable extends mh_tb_test;
+    function new();
+      super.new("enable_disable");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = 16;
+      set_watchdog(frames);
+    endfunction
+
+    virtual task run();
+      bit [31:0] enable;
+      bit [31:0] wideband;
+      bit in_frame;
+
+      wait_reset_done();
+      if (env.num_channels < 8) begin
+        env.log.fatal("test needs NUM_CHANNELS of 8 or more");
+        return;
+      end
+      for (int c = 0; c < 8; c++) begin
+        use_plant(c, FarWhite, -16.0, 8.0 + real'(c), real'(c), 1'b0, 45.0);
+      end
+      enable   = 32'h0F;
+      wideband = 32'h0C;
+      set_channels(enable, wideband, 0, 0);
+      expect_config_at(1, enable, wideband);
+      start_run();
+      mark_deliveries();
+
+      // A change active at strobe k needs its beats from strobe k-1 and its write before T0 of k
+      in_frame = 1'b0;
+      for (int f = 1; f <= frames; f++) begin
+        if (!in_frame) wait_frames(1);
+        in_frame = 1'b0;
+        note($sformatf("frame %0d of %0d", f, frames));
+        case (f)
+          // Late enable of channel 5 at strobe 4
+          2: env.traffic.send_enable[5] = 1'b1;
+
+          // Wideband channel 6 enabled by writes in mid-frame, active at strobe 6
+          4: begin
+            env.traffic.send_enable[6]   = 1'b1;
+            env.traffic.send_wideband[6] = 1'b1;
+          end
+          5: begin
+            enable[6]   = 1'b1;
+            wideband[6] = 1'b1;
+            wait_cycles(env.period / 2);
+            write(`MH_REG_CH_WIDEBAND, wideband);
+            write(`MH_REG_CH_ENABLE, enable);
+            expect_config_at(6, enable, wideband);
+          end
+
+          // Channel 1 disabled at strobe 8
+          6: env.traffic.send_enable[1] = 1'b0;
+          7: begin
+            enable[1] = 1'b0;
+            wait_cycles(rng.range(100, int'(env.period / 2)));
+            write(`MH_REG_CH_ENABLE, enable);
+            expect_config_at(8, enable, wideband);
+          end
+
+          // Channel 3 from wideband to narrowband at strobe 10
+          8: env.traffic.send_wideband[3] = 1'b0;
+
+          // Channel 2 disabled by a write in T0 of strobe 12, so from strobe 13
+          11: env.traffic.send_enable[2] = 1'b0;
+
+          // Channel 1 enabled again at strobe 14
+          12: env.traffic.send_enable[1] = 1'b1;
+          13: begin
+            enable[1] = 1'b1;
+            write(`MH_REG_CH_ENABLE, enable);
+            expect_config_at(14, enable, wideband);
+          end
+          default: ;
+        endcase
+
+        check_quiet($sformatf("frame %0d", f));
+        check_deliveries($sformatf("frame %0d", f));
+        expect_reg(`MH_REG_UNDERRUN_FLAGS, 0, "UNDERRUN_FLAGS");
+        expect_reg(`MH_REG_PROTOCOL_COUNT, 0, "PROTOCOL_COUNT");
+
+        case (f)
+          3: begin
+            enable[5] = 1'b1;
+            write_at(`MH_REG_CH_ENABLE, enable, env.next_t0() - 1);
+            expect_config_at(4, enable, wideband);
+          end
+          9: begin
+            wideband[3] = 1'b0;
+            write_at(`MH_REG_CH_WIDEBAND, wideband, env.next_t0() - 1);
+            expect_config_at(10, enable, wideband);
+          end
+          11: begin
+            enable[2] = 1'b0;
+            write_at(`MH_REG_CH_ENABLE, enable, env.next_t0());
+            expect_config_at(13, enable, wideband);
+            in_frame = 1'b1;
+          end
+          default: ;
+        endcase
+      end
+    endtask
+  endclass
+
+  // Records the last delivered data of each entry
+  class mh_tb_last_beat_observer extends mh_tb_observer;
+    bit [15:0] data[2][MaxEntries];
+    longint cycle_seen[2][MaxEntries];
+
+    virtual function void delivered(int stream, mh_tb_entry_t entry, bit [15:0] data,
+                                    longint cycle);
+      this.data[stream][entry.user]  = data;
+      cycle_seen[stream][entry.user] = cycle;
+    endfunction
+  endclass
+
+  // Missing, duplicate, illegal and unexpected beats, flags, W1C and irq
+  class mh_tb_test_port_errors extends mh_tb_test;
+    mh_tb_last_beat_observer beats;
+    bit [31:0] underrun_expected[MaxChannels];
+
+    function new();
+      super.new("port_errors");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = 16;
+      set_watchdog(frames);
+    endfunction
+
+    // Remove the last queued beat of one entry
+    function bit remove_beat(int stream, int channel, int subframe);
+      for (int i = env.source[stream].queue.size() - 1; i >= 0; i--) begin
+        if (env.source[stream].queue[i].user == {5'(channel), 1'(subframe)}) begin
+          env.source[stream].queue.delete(i);
+          return 1'b1;
+        end
+      end
+      fail($sformatf("no queued beat for channel %0d subframe %0d", channel, subframe));
+      return 1'b0;
+    endfunction
+
+    // A cycle after the generated beats of this interval and before the quiet check
+    function longint spare_cycle(int index);
+      return env.next_t0() - env.traffic.tail + 20 + 8 * index;
+    endfunction
+
+    task next_frame();
+      wait_frames(1);
+      note($sformatf("frame %0d", frame_number()));
+    endtask
+
+    task clear_irq();
+      write(`MH_REG_IRQ_STATUS, IrqAll);
+      wait_cycles(4);
+      check(!env.irq_prev, "irq still high after clearing every status bit");
+    endtask
+
+    // W1C of one status bit in the cycle its set lands, and one cycle later
+    task set_against_clear(int bit_index, bit use_overrun);
+      longint event_cycle;
+      longint offset;
+      bit [31:0] value;
+
+      // Measure when irq follows the set
+      next_frame();
+      write(`MH_REG_IRQ_ENABLE, 32'h1 << bit_index);
+      clear_irq();
+      env.irq_rise = -1;
+      if (use_overrun) begin
+        event_cycle = spare_cycle(0);
+        env.add_beat(Rin, event_cycle, 0, 0, 16'h0101);
+        wait_until(event_cycle + 80);
+      end else begin
+        next_frame();
+        event_cycle = env.frame.t0;
+        wait_cycles(80);
+      end
+      offset = env.irq_rise - event_cycle;
+      note($sformatf("irq rose %0d cycles after the event that sets bit %0d", offset, bit_index));
+      if (env.irq_rise < 0 || offset < 2 || offset > 70) begin
+        fail($sformatf(
+             "irq rose %0d cycles after the event that sets bit %0d, expected 2 or more (a registered irq)",
+             offset,
+             bit_index
+             ));
+        return;
+      end
+
+      // The set lands two cycles before irq rises, so a W1C completing then must lose. The
+      // model cannot know that latency, so its bit is set to the outcome the rule gives.
+      next_frame();
+      clear_irq();
+      if (use_overrun) begin
+        event_cycle = spare_cycle(0);
+        env.add_beat(Rin, event_cycle, 0, 0, 16'h0202);
+      end else begin
+        event_cycle = env.next_t0();
+      end
+      write_at(`MH_REG_IRQ_STATUS, 32'h1 << bit_index, event_cycle + offset - 2);
+      env.regs.irq_status[bit_index] = 1'b1;
+      wait_cycles(8);
+      read(`MH_REG_IRQ_STATUS, value);
+      check(value[bit_index], $sformatf(
+            "IRQ_STATUS bit %0d cleared by a W1C in the cycle of its set", bit_index));
+      check(env.irq_prev, "irq low after a W1C lost against a set");
+
+      // One cycle later the clear wins
+      next_frame();
+      clear_irq();
+      if (use_overrun) begin
+        event_cycle = spare_cycle(0);
+        env.add_beat(Rin, event_cycle, 0, 0, 16'h0303);
+      end else begin
+        event_cycle = env.next_t0();
+      end
+      write_at(`MH_REG_IRQ_STATUS, 32'h1 << bit_index, event_cycle + offset - 1);
+      wait_cycles(8);
+      read(`MH_REG_IRQ_STATUS, value);
+      check(!value[bit_index], $sformatf(
+            "IRQ_STATUS bit %0d still set after a W1C one cycle after its set", bit_index));
+      check(!env.irq_prev, "irq high after the W1C");
+    endtask
+
+    virtual task run();
+      bit [31:0] enable;
+      bit [31:0] wideband;
+      bit [31:0] protocol;
+      bit [31:0] value;
+
+      wait_reset_done();
+      if (env.num_channels >= MaxChannels || env.num_channels < 8) begin
+        env.log.fatal("test needs NUM_CHANNELS from 8 to 31");
+        return;
+      end
+      beats = new();
+      env.frame.observer = beats;
+      enable = 32'h1F;
+      wideband = 32'h08;
+      set_channels(enable, wideband, 0, 0);
+      env.traffic.lead = 200;
+      start_run();
+      next_frame();
+      check_quiet("start");
+      next_frame();
+
+      // Missing Rin, missing Sin, both, and a missing subframe 1
+      void'(remove_beat(Rin, 0, 0));
+      void'(remove_beat(Sin, 1, 0));
+      void'(remove_beat(Rin, 2, 0));
+      void'(remove_beat(Sin, 2, 0));
+      void'(remove_beat(Rin, 3, 1));
+      check_quiet("missing beats sent");
+      next_frame();
+      check_quiet("missing beats sorted");
+      for (int c = 0; c < 4; c++) begin
+        expect_reg(channel_reg(c, `MH_REG_CH_UNDERRUN_COUNT), 1, $sformatf(
+                   "CH_UNDERRUN_COUNT of channel %0d", c));
+      end
+      expect_reg(channel_reg(4, `MH_REG_CH_UNDERRUN_COUNT), 0, "CH_UNDERRUN_COUNT of channel 4");
+      expect_reg(`MH_REG_UNDERRUN_FLAGS, 32'h0F, "UNDERRUN_FLAGS");
+      expect_field(`MH_REG_IRQ_STATUS, 32'h1 << `MH_IRQ_UNDERRUN, 32'h1 << `MH_IRQ_UNDERRUN,
+                   "IRQ_STATUS.UNDERRUN");
+      expect_reg(`MH_REG_PROTOCOL_COUNT, 0, "PROTOCOL_COUNT");
+      check(!env.irq_prev, "irq high with IRQ_ENABLE clear");
+
+      // W1C of some flags, a zero write, and irq against IRQ_ENABLE
+      next_frame();
+      write(`MH_REG_UNDERRUN_FLAGS, 32'h03);
+      expect_reg(`MH_REG_UNDERRUN_FLAGS, 32'h0C, "UNDERRUN_FLAGS after W1C of bits 0 and 1");
+      write(`MH_REG_UNDERRUN_FLAGS, 32'h00);
+      expect_reg(`MH_REG_UNDERRUN_FLAGS, 32'h0C, "UNDERRUN_FLAGS after a zero W1C");
+      write(`MH_REG_IRQ_ENABLE, 32'h1 << `MH_IRQ_UNDERRUN);
+      wait_cycles(3);
+      check(env.irq_prev, "irq low with UNDERRUN set and enabled");
+      write(`MH_REG_IRQ_STATUS, 32'h1 << `MH_IRQ_UNDERRUN);
+      wait_cycles(3);
+      check(!env.irq_prev, "irq high after UNDERRUN was cleared");
+      write(`MH_REG_IRQ_ENABLE, 0);
+
+      // Duplicates: Rin of channel 0 twice, and both streams of channel 1 in one cycle
+      env.add_beat(Rin, spare_cycle(0), 0, 0, 16'h1234);
+      env.add_beat(Rin, spare_cycle(1), 1, 0, 16'h2345);
+      env.add_beat(Sin, spare_cycle(1), 1, 0, 16'h3456);
+      check_quiet("duplicate beats");
+      expect_reg(channel_reg(0, `MH_REG_CH_OVERRUN_COUNT), 1, "CH_OVERRUN_COUNT of channel 0");
+      expect_reg(channel_reg(1, `MH_REG_CH_OVERRUN_COUNT), 2, "CH_OVERRUN_COUNT of channel 1");
+      expect_reg(`MH_REG_OVERRUN_FLAGS, 32'h03, "OVERRUN_FLAGS");
+      expect_field(`MH_REG_IRQ_STATUS, 32'h1 << `MH_IRQ_OVERRUN, 32'h1 << `MH_IRQ_OVERRUN,
+                   "IRQ_STATUS.OVERRUN");
+
+      // Illegal channels: one beat, then one on each stream in the same cycle
+      next_frame();
+      env.add_beat(Rin, spare_cycle(0), env.num_channels, 0, 16'h0BAD);
+      env.add_beat(Rin, spare_cycle(1), 31, 1, 16'h0BAD);
+      env.add_beat(Sin, spare_cycle(1), 31, 1, 16'h0BAD);
+      check_quiet("illegal beats");
+      expect_reg(`MH_REG_PROTOCOL_COUNT, 3, "PROTOCOL_COUNT after three illegal beats");
+      expect_field(`MH_REG_IRQ_STATUS, 32'h1 << `MH_IRQ_PROTOCOL, 32'h1 << `MH_IRQ_PROTOCOL,
+                   "IRQ_STATUS.PROTOCOL");
+
+      // Unexpected entries count once per swap
+      next_frame();
+      env.add_beat(Rin, spare_cycle(0), 0, 1, 16'h1111);
+      env.add_beat(Sin, spare_cycle(1), 0, 1, 16'h2222);
+      env.add_beat(Rin, spare_cycle(2), 6, 0, 16'h3333);
+      check_quiet("unexpected beats sent");
+
+      // The later duplicate is the sample that leaves
+      check(beats.data[Rout][0] == 16'h1234, $sformatf(
+            "Rout of channel 0 is %h, expected 1234", beats.data[Rout][0]));
+      check(beats.data[Rout][2] == 16'h2345, $sformatf(
+            "Rout of channel 1 is %h, expected 2345", beats.data[Rout][2]));
+      next_frame();
+      check_quiet("unexpected beats sorted");
+      expect_reg(`MH_REG_PROTOCOL_COUNT, 4,
+                 "PROTOCOL_COUNT after one swap with unexpected entries");
+      expect_reg(channel_reg(6, `MH_REG_CH_UNDERRUN_COUNT), 0, "CH_UNDERRUN_COUNT of channel 6");
+
+      // Hardware set against W1C in the same cycle
+      set_against_clear(`MH_IRQ_FRAME, 1'b0);
+      set_against_clear(`MH_IRQ_OVERRUN, 1'b1);
+      write(`MH_REG_IRQ_ENABLE, 0);
+      next_frame();
+      check_quiet("end");
+      read(`MH_REG_PROTOCOL_COUNT, value);
+      protocol = value;
+      check(protocol == 4, $sformatf("PROTOCOL_COUNT %0d at the end, expected 4", protocol));
+    endtask
+  endclass
+
+  // Early strobes are ignored and a missing strobe stalls the schedule
+  class mh_tb_test_strobe_errors extends mh_tb_test;
+    bit [31:0] enable;
+    bit [31:0] wideband;
+
+    function new();
+      super.new("strobe_errors");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = 16;
+      set_watchdog(frames);
+    endfunction
+
+    function bit remove_beat(int stream, int channel, int subframe);
+      for (int i = env.source[stream].queue.size() - 1; i >= 0; i--) begin
+        if (env.source[stream].queue[i].user == {5'(channel), 1'(subframe)}) begin
+          env.source[stream].queue.delete(i);
+          return 1'b1;
+        end
+      end
+      fail($sformatf("no queued beat for channel %0d subframe %0d", channel, subframe));
+      return 1'b0;
+    endfunction
+
+    task next_frame();
+      wait_frames(1);
+      note($sformatf("frame %0d", frame_number()));
+    endtask
+
+    virtual task run();
+      longint early;
+      longint t0;
+      longint last;
+      longint missing;
+      bit [31:0] overrun_before[MaxChannels];
+      bit [31:0] frame_count;
+      bit [31:0] value;
+
+      wait_reset_done();
+      enable   = 32'h07;
+      wideband = 32'h02;
+      set_channels(enable, wideband, 0, 0);
+      write(`MH_REG_IRQ_ENABLE, 32'h1 << `MH_IRQ_STROBE_ERR);
+      env.traffic.lead = env.slot_first + 3 * env.slot_pitch + 50;
+      last = env.last_slot_offset();
+      start_run();
+      next_frame();
+      next_frame();
+      check_quiet("normal frames");
+
+      // Early strobe among the slots, with a beat in its T0
+      next_frame();
+      t0 = env.frame.t0;
+      early = t0 + env.slot_first + 3 * env.slot_pitch;
+      env.extra_strobe(t0 + 2);
+      env.extra_strobe(early - 1);
+      void'(remove_beat(Sin, 2, 0));
+      env.add_beat(Sin, early, 2, 0, 16'h4321);
+      env.traffic.send_enable = 0;
+      wait_until(early + 1);
+      check(env.accept_cycle[Sin] == early, "the beat in the ignored T0 was not accepted then");
+      check_quiet("early strobes");
+      expect_reg(`MH_REG_STROBE_ERR_COUNT, 2, "STROBE_ERR_COUNT");
+      expect_reg(`MH_REG_FRAME_COUNT, 3, "FRAME_COUNT");
+      expect_field(`MH_REG_IRQ_STATUS, 32'h1 << `MH_IRQ_STROBE_ERR, 32'h1 << `MH_IRQ_STROBE_ERR,
+                   "IRQ_STATUS.STROBE_ERR");
+      check(env.irq_prev, "irq low with STROBE_ERR set and enabled");
+      write(`MH_REG_IRQ_STATUS, 32'h1 << `MH_IRQ_STROBE_ERR);
+      next_frame();
+      check_quiet("after the early strobes");
+      expect_reg(channel_reg(2, `MH_REG_CH_UNDERRUN_COUNT), 0,
+                 "CH_UNDERRUN_COUNT of channel 2 with its Sin beat in the ignored T0");
+
+      // Exact acceptance boundary, with every channel off from strobe 5 so the engine is idle
+      write(`MH_REG_CH_ENABLE, 0);
+      next_frame();
+      next_frame();
+      check(frame_number() == 6, "strobe count is off");
+      env.stop_strobes();
+      t0 = env.frame.t0;
+      env.extra_strobe(t0 + last - 1);
+      env.extra_strobe(t0 + last + 5);
+      wait_until(t0 + last + 8);
+      check(env.frame.t0 == t0 + last + 6, "strobe after the last slot was not accepted");
+      t0 = env.frame.t0;
+      env.extra_strobe(t0 + last);
+      wait_until(t0 + last + 3);
+      check(env.frame.t0 == t0 + last + 1,
+            "strobe in the first cycle after the last slot was not accepted");
+      wait_cycles(env.period / 2);
+      expect_reg(`MH_REG_STROBE_ERR_COUNT, 3, "STROBE_ERR_COUNT after the boundary strobes");
+      expect_reg(`MH_REG_FRAME_COUNT, 8, "FRAME_COUNT after the boundary strobes");
+
+      // Resume normal traffic
+      write(`MH_REG_CH_ENABLE, enable);
+      env.traffic.send_enable = enable;
+      start_run();
+      next_frame();
+      next_frame();
+      check_quiet("resumed");
+
+      // Missing strobe: the capture frame runs on and every entry is written twice
+      next_frame();
+      for (int c = 0; c < env.num_channels; c++) begin
+        read(channel_reg(c, `MH_REG_CH_OVERRUN_COUNT), value);
+        overrun_before[c] = value;
+      end
+      read(`MH_REG_FRAME_COUNT, frame_count);
+      missing = env.strobe_next;
+      env.suppress_strobe(missing);
+      note($sformatf("no strobe at cycle %0d", missing));
+      wait_until(missing + env.period / 2);
+      check_quiet("missing strobe");
+      check(env.frame.t0 < missing, "a strobe was accepted where none was sent");
+      expect_reg(`MH_REG_FRAME_COUNT, frame_count, "FRAME_COUNT with the strobe missing");
+      for (int c = 0; c < env.num_channels; c++) begin
+        expect_reg(channel_reg(c, `MH_REG_CH_OVERRUN_COUNT),
+                   overrun_before[c] + (enable[c] ? 2 * (1 + wideband[c]) : 0), $sformatf(
+                   "CH_OVERRUN_COUNT of channel %0d after the missing strobe", c));
+      end
+      next_frame();
+      check_quiet("after the missing strobe");
+      next_frame();
+      check_quiet("end");
+      expect_reg(`MH_REG_FRAME_COUNT, frame_count + 2, "FRAME_COUNT at the end");
+      expect_reg(`MH_REG_STROBE_ERR_COUNT, 3, "STROBE_ERR_COUNT at the end");
+    endtask
+  endclass
+
+  // Long and random output stalls: drops and late handshakes, slots unmoved
+  class mh_tb_test_long_stall extends mh_tb_test;
+    bit [31:0] enable;
+    bit [31:0] wideband;
+    bit [31:0] late_sout_base;
+    bit [31:0] late_rout_base;
+    bit [31:0] drops_base;
+
+    function new();
+      super.new("long_stall");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = plusarg_int("FRAMES", 14);
+      set_watchdog(frames);
+    endfunction
+
+    function bit entry_valid(int entry);
+      return enable[entry/2] && (entry % 2 == 0 || wideband[entry/2]);
+    endfunction
+
+    function longint slot(int entry);
+      return env.frame.t0 + env.slot_first + entry * env.slot_pitch;
+    endfunction
+
+    task read_counts(output bit [31:0] late_sout, output bit [31:0] late_rout,
+                     output bit [31:0] drops);
+      bit [31:0] value;
+      read(`MH_REG_LATE_SOUT_COUNT, late_sout);
+      read(`MH_REG_LATE_ROUT_COUNT, late_rout);
+      drops = 0;
+      for (int c = 0; c < env.num_channels; c++) begin
+        read(channel_reg(c, `MH_REG_CH_DROP_COUNT), value);
+        drops += value;
+      end
+    endtask
+
+    // Compare the frame's late and drop counts with the stall placed in it
+    task expect_counts(string label, bit [31:0] late_sout, bit [31:0] late_rout, bit [31:0] drops);
+      bit [31:0] late_sout_now;
+      bit [31:0] late_rout_now;
+      bit [31:0] drops_now;
+      read_counts(late_sout_now, late_rout_now, drops_now);
+      check(
+          late_sout_now - late_sout_base == late_sout, $sformatf(
+          "%s: %0d late Sout beats, expected %0d", label, late_sout_now - late_sout_base, late_sout
+          ));
+      check(
+          late_rout_now - late_rout_base == late_rout, $sformatf(
+          "%s: %0d late Rout beats, expected %0d", label, late_rout_now - late_rout_base, late_rout
+          ));
+      check(drops_now - drops_base == drops, $sformatf(
+            "%s: %0d drops, expected %0d", label, drops_now - drops_base, drops));
+    endtask
+
+    virtual task run();
+      int valid_entries;
+      longint samples;
+      longint delivered;
+      bit [31:0] late_sout;
+      bit [31:0] late_rout;
+      bit [31:0] drops;
+
+      wait_reset_done();
+      enable   = channel_mask();
+      wideband = 32'h5555_5555 & channel_mask();
+      set_channels(enable, wideband, 0, 0);
+      start_run();
+      samples = popcount(enable) + popcount(enable & wideband);
+
+      for (int f = 1; f <= frames; f++) begin
+        wait_frames(1);
+        note($sformatf("frame %0d of %0d", f, frames));
+        case (f)
+          // Sout held from before slot 0 to just after slot 3
+          3: env.sink[Sout].add_stall(slot(0) - 5, slot(3) + 1);
+
+          // Both streams held over the whole slot table
+          4: begin
+            env.sink[Sout].add_stall(slot(0) - 2, slot(2 * env.num_channels - 1) + 3);
+            env.sink[Rout].add_stall(slot(0) - 2, slot(2 * env.num_channels - 1) + 3);
+          end
+
+          // A stall across the strobe
+          5: begin
+            env.sink[Sout].add_stall(slot(2 * env.num_channels - 1) - 2 * env.slot_pitch,
+                                     env.next_t0() + env.slot_first + 2 * env.slot_pitch);
+          end
+
+          // One cycle of stall in the slot cycle
+          7: env.sink[Rout].add_stall(slot(2), slot(2) + 1);
+
+          // Random stalls from here on
+          9: begin
+            env.sink[Sout].ready_permille = 500;
+            env.sink[Rout].ready_permille = 700;
+          end
+          default: ;
+        endcase
+        read_counts(late_sout_base, late_rout_base, drops_base);
+        check_quiet($sformatf("frame %0d", f));
+        case (f)
+          3: begin
+            valid_entries = 0;
+            for (int k = 1; k <= 3; k++) valid_entries += entry_valid(k);
+            expect_counts("stall over three slots", 1, 0, valid_entries);
+          end
+          4: expect_counts("stall over the frame", 1, 1, 32'(2 * (samples - 1)));
+          7: expect_counts("one cycle of stall", 0, 1, 0);
+          default: ;
+        endcase
+      end
+
+      // Every processed sample is either delivered or counted as dropped
+      env.sink[Sout].ready_permille = 1000;
+      env.sink[Rout].ready_permille = 1000;
+      wait_frames(1);
+      check_quiet("drained");
+      read_counts(late_sout, late_rout, drops);
+      delivered = env.frame.beats_delivered[Sout] + env.frame.beats_delivered[Rout];
+      note($sformatf(
+           "%0d beats delivered, %0d dropped, %0d late", delivered, drops, late_sout + late_rout));
+      check(delivered + drops == 2 * samples * frames, $sformatf(
+            "%0d delivered and %0d dropped, expected %0d samples on two streams",
+            delivered,
+            drops,
+            2 * samples * frames
+            ));
+      check(env.frame.slot_variation() == 0, "a slot moved under stalls");
+    endtask
+  endclass
+
+  // Smallest sizes, every channel wideband, many frames
+  class mh_tb_test_small_wideband extends mh_tb_test;
+    function new();
+      super.new("small_wideband");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = plusarg_int("FRAMES", 300);
+      set_watchdog(frames);
+    endfunction
+
+    virtual task run();
+      bit [31:0] all;
+      bit [31:0] load;
+      bit [31:0] load_max;
+      longint samples;
+
+      if (!require_sizes(2, 8, 4, 2)) return;
+      wait_reset_done();
+      all = channel_mask();
+      use_plant(0, FarWhite, -15.0, 6.0, 0.25, 1'b1, 50.0);
+      use_plant(1, FarWhite, -15.0, 12.0, 0.1, 1'b1, 50.0);
+      set_channels(all, all, 0, 0);
+      expect_config_at(1, all, all);
+      start_run();
+      mark_deliveries();
+      load_max = 0;
+      for (int f = 1; f <= frames; f++) begin
+        wait_frames(1);
+        if (f % 50 == 0) note($sformatf("frame %0d of %0d", f, frames));
+        if (f % 25 == 0) begin
+          env.sink[Sout].ready_permille = (f % 50 == 0) ? 1000 : 600;
+          env.sink[Rout].ready_permille = (f % 50 == 0) ? 1000 : 700;
+        end
+        if (f % 10 == 0 || f == frames) begin
+          check_quiet($sformatf("frame %0d", f));
+          read(`MH_REG_FRAME_LOAD, load);
+          if (load > load_max) load_max = load;
+        end
+      end
+      note($sformatf("largest FRAME_LOAD %0d cycles in a %0d-cycle frame", load_max, env.period));
+      check(load_max > 0 && load_max < env.period, "FRAME_LOAD out of range");
+      expect_reg(`MH_REG_FRAME_COUNT, 32'(frames), "FRAME_COUNT");
+      expect_reg(`MH_REG_STROBE_ERR_COUNT, 0, "STROBE_ERR_COUNT");
+      expect_reg(`MH_REG_UNDERRUN_FLAGS, 0, "UNDERRUN_FLAGS");
+      samples = 2 * popcount(all);
+      check(
+          env.frame.beats_delivered[Sout] + env.frame.beats_dropped[Sout] == (frames - 1) * samples,
+          "Sout beats lost");
+    endtask
+  endclass
+
+  // Frame load with every channel wideband at the shipped sizes
+  class mh_tb_test_frame_load_wb extends mh_tb_test;
+    function new();
+      super.new("frame_load_wb");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = plusarg_int("FRAMES", 4);
+      set_watchdog(frames);
+    endfunction
+
+    virtual task run();
+      bit [31:0] all;
+      bit [31:0] load;
+      longint passes;
+      longint pass_sum;
+
+      if (!require_sizes(ShippedChannels, ShippedTaps, ShippedFirst, ShippedPitch)) return;
+      wait_reset_done();
+      all = channel_mask();
+      for (int c = 0; c < env.num_channels; c += 2) begin
+        use_plant(c, FarWhite, -15.0, 6.0 + real'(c % 10), real'(c), 1'b1, 50.0);
+      end
+      set_channels(all, all, 0, 0);
+      start_run();
+      passes   = 2 * popcount(all);
+      pass_sum = passes * env.max_taps / 2;
+      for (int f = 1; f <= frames; f++) begin
+        wait_frames(1);
+        check_quiet($sformatf("frame %0d", f));
+        read(`MH_REG_FRAME_LOAD, load);
+        note($sformatf(
+             "frame %0d: FRAME_LOAD %0d cycles, %0d above the %0d cycles of %0d passes, budget %0d, target %0d",
+             f,
+             load,
+             longint'(load) - pass_sum,
+             pass_sum,
+             passes,
+             LoadBudget,
+             LoadTarget
+             ));
+        check(load <= LoadTarget, $sformatf("FRAME_LOAD %0d above the target %0d", load, LoadTarget
+              ));
+        check(load > pass_sum, $sformatf("FRAME_LOAD %0d below the pass time %0d", load, pass_sum));
+      end
+    endtask
+  endclass
+
+  // Slot stability over 2,000 frames of mixed traffic
+  class mh_tb_test_slot_2000 extends mh_tb_test;
+    function new();
+      super.new("slot_2000");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = plusarg_int("FRAMES", 2000);
+      set_watchdog(frames);
+    endfunction
+
+    virtual task run();
+      bit [31:0] enable;
+      bit [31:0] wideband;
+      bit [31:0] mask;
+      longint target;
+      int stream;
+      int pick;
+      bit in_frame;
+
+      if (!require_sizes(ShippedChannels, ShippedTaps, ShippedFirst, ShippedPitch)) return;
+      wait_reset_done();
+      mask = channel_mask();
+      enable = (rng.next() | rng.next()) & mask;
+      wideband = rng.next() & mask;
+      for (int c = 0; c < env.num_channels; c += 8) begin
+        use_plant(c, FarWhite, -15.0, 10.0, 5.0, 1'b0, 45.0);
+      end
+      set_channels(enable, wideband, 0, 0);
+      env.sink[Sout].ready_permille = 990;
+      env.sink[Rout].ready_permille = 995;
+      start_run();
+
+      in_frame = 1'b0;
+      for (int f = 1; f <= frames; f++) begin
+        if (!in_frame) wait_frames(1);
+        in_frame = 1'b0;
+        if (f % 100 == 0) begin
+          note($sformatf(
+               "frame %0d of %0d, slot variation so far %0d cycles",
+               f,
+               frames,
+               env.frame.slot_variation()
+               ));
+        end
+
+        // Long stall now and then
+        if (rng.chance(20)) begin
+          target = env.now + longint'(rng.below(int'(env.last_slot_offset())));
+          stream = rng.range(0, 1);
+          env.sink[stream].add_stall(target, target + rng.range(100, 5000));
+        end
+        if (f % 250 == 0) check_quiet($sformatf("frame %0d", f));
+
+        // Mode changes at a random cycle, in T0-1 or in T0
+        if (f < frames && rng.chance(60)) begin
+          pick = rng.range(0, 2);
+          case (pick)
+            0: target = env.next_t0() - 1;
+            1: target = env.next_t0();
+            default:
+            target = env.now + 10 + longint'(rng.below(int'(env.next_t0() - env.now - 20)));
+          endcase
+          if (rng.chance(500)) begin
+            enable = enable ^ (32'h1 << rng.below(env.num_channels));
+            env.traffic.send_enable = enable;
+            write_at(`MH_REG_CH_ENABLE, enable, target);
+          end else begin
+            wideband = wideband ^ (32'h1 << rng.below(env.num_channels));
+            env.traffic.send_wideband = wideband;
+            write_at(`MH_REG_CH_WIDEBAND, wideband, target);
+          end
+          in_frame = pick == 1;
+        end
+      end
+      note($sformatf(
+           "maximum slot variation over %0d frames: %0d cycles", frames, env.frame.slot_variation()
+           ));
+      check(env.frame.slot_variation() == 0, "slot variation is not zero");
+    endtask
+  endclass
+
+  // ERLE per 10 ms window from the delivered Sout beats, with a text dump
+  class mh_tb_erle_observer extends mh_tb_observer;
+    mh_tb_traffic traffic;
+    mh_tb_log log;
+    int fd[MaxChannels];
+    longint index[MaxChannels];
+    int window_length[MaxChannels];
+    int in_window[MaxChannels];
+    real echo_power[MaxChannels];
+    real residual_power[MaxChannels];
+    real sin_power[MaxChannels];
+    real error_power[MaxChannels];
+    real erle_db[MaxChannels][$];
+    real ratio_db[MaxChannels][$];
+
+    function new(mh_tb_traffic traffic, mh_tb_log log);
+      this.traffic = traffic;
+      this.log = log;
+      for (int c = 0; c < MaxChannels; c++) begin
+        fd[c] = 0;
+        index[c] = 0;
+        window_length[c] = 80;
+        in_window[c] = 0;
+        echo_power[c] = 0.0;
+        residual_power[c] = 0.0;
+        sin_power[c] = 0.0;
+        error_power[c] = 0.0;
+      end
+    endfunction
+
+    function real db(real numerator, real denominator);
+      if (denominator <= 0.0) return 99.0;
+      if (numerator <= 0.0) return -99.0;
+      return 10.0 * $log10(numerator / denominator);
+    endfunction
+
+    virtual function void delivered(int stream, mh_tb_entry_t entry, bit [15:0] data,
+                                    longint cycle);
+      mh_tb_sample_t sample;
+      int channel;
+      real error;
+      real residual;
+      if (stream != Sout) return;
+      channel = int'(entry.user[5:1]);
+      if (traffic.kept[channel].size() == 0) begin
+        log.error($sformatf("Sout beat of channel %0d without a plant sample", channel));
+        return;
+      end
+      sample = traffic.kept[channel].pop_front();
+      if (sample.rin != entry.x || sample.sin != entry.d) begin
+        log.error($sformatf(
+                  "channel %0d sample %0d out of step with the plant", channel, index[channel]));
+      end
+
+      // Residual echo leaves out the noise the plant added to Sin
+      error = real'(shortint'(data));
+      residual = error - sample.noise;
+      echo_power[channel] += sample.echo * sample.echo;
+      residual_power[channel] += residual * residual;
+      sin_power[channel] += real'(sample.sin) * real'(sample.sin);
+      error_power[channel] += error * error;
+      if (fd[channel] != 0) begin
+        $fdisplay(fd[channel], "%0d %0d %0d %.6f %.6f %0d %0d", index[channel], sample.rin,
+                  sample.sin, sample.echo, sample.noise, shortint'(data), entry.mode);
+      end
+      index[channel]++;
+      in_window[channel]++;
+      if (in_window[channel] == window_length[channel]) begin
+        erle_db[channel].push_back(db(echo_power[channel], residual_power[channel]));
+        ratio_db[channel].push_back(db(sin_power[channel], error_power[channel]));
+        in_window[channel] = 0;
+        echo_power[channel] = 0.0;
+        residual_power[channel] = 0.0;
+        sin_power[channel] = 0.0;
+        error_power[channel] = 0.0;
+      end
+    endfunction
+  endclass
+
+  // ERLE target at a reduced size: four channels, 1.2 s of white noise far end
+  class mh_tb_test_erle extends mh_tb_test;
+    mh_tb_erle_observer erle;
+    string dump_dir;
+
+    function new();
+      super.new("erle");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = plusarg_int("FRAMES", 9600);
+      set_watchdog(frames + 4);
+    endfunction
+
+    virtual task run();
+      bit [31:0] enable;
+      bit [31:0] wideband;
+      bit [31:0] mu;
+      bit [31:0] ka;
+      bit [31:0] delta;
+      bit [31:0] eps;
+      real erl[4];
+      real delay[4];
+      int first_window;
+      real worst;
+      real mean_erle;
+      real mean_ratio;
+      int count;
+      bit dumping;
+      string mode_name;
+
+      if (!require_sizes(4, 1024, 64, 16)) return;
+      wait_reset_done();
+
+      // Channels 0 and 1 narrowband, 2 and 3 wideband
+      erl = '{6.0, 20.0, 6.0, 20.0};
+      delay = '{10.0, 40.0, 40.0, 25.0};
+      enable = 32'h0F;
+      wideband = 32'h0C;
+      for (int c = 0; c < 4; c++)
+        use_plant(c, FarWhite, -15.0, erl[c], delay[c], wideband[c], 50.0);
+      env.traffic.keep_samples = 1'b1;
+      erle = new(env.traffic, env.log);
+      env.frame.observer = erle;
+      for (int c = 0; c < 4; c++) erle.window_length[c] = wideband[c] ? 160 : 80;
+
+      // Register defaults, read back for the dump header
+      set_channels(enable, wideband, 0, 0);
+      read(`MH_REG_MU, mu);
+      read(`MH_REG_ALPHA, ka);
+      read(`MH_REG_DELTA, delta);
+      read(`MH_REG_EPS, eps);
+      dumping = $value$plusargs("DUMPDIR=%s", dump_dir);
+      for (int c = 0; c < 4; c++) begin
+        if (dumping) begin
+          erle.fd[c] = $fopen($sformatf("%s/erle_ch%0d.txt", dump_dir, c), "w");
+          if (erle.fd[c] == 0) fail($sformatf("cannot open the dump in %s", dump_dir));
+          else begin
+            $fdisplay(
+                erle.fd[c], "# channel %0d wideband %0d taps %0d mu %0d ka %0d delta %0d eps %0d",
+                c, wideband[c], wideband[c] ? env.max_taps : env.max_taps / 2, mu, ka, delta, eps);
+          end
+        end
+      end
+      if (!dumping) note("no +DUMPDIR given, so no sample dump is written");
+
+      start_run();
+      for (int f = 1; f <= frames + 2; f++) begin
+        wait_frames(1);
+        if (f % 800 == 0) begin
+          note($sformatf("%0d ms of %0d", f / 8, frames / 8));
+          for (int c = 0; c < 4; c++) begin
+            if (erle.erle_db[c].size() > 0) begin
+              note($sformatf(
+                   "  channel %0d: ERLE %.1f dB, Sin/e %.1f dB in the last 10 ms",
+                   c,
+                   erle.erle_db[c][$],
+                   erle.ratio_db[c][$]
+                   ));
+            end
+          end
+        end
+      end
+      for (int c = 0; c < 4; c++) if (erle.fd[c] != 0) $fclose(erle.fd[c]);
+
+      // Every window from 1 s on must reach the target
+      first_window = 100;
+      for (int c = 0; c < 4; c++) begin
+        if (erle.erle_db[c].size() <= first_window) begin
+          fail($sformatf(
+               "channel %0d has %0d windows, too few to reach 1 s", c, erle.erle_db[c].size()));
+          continue;
+        end
+        worst = 999.0;
+        mean_erle = 0.0;
+        mean_ratio = 0.0;
+        count = 0;
+        for (int w = first_window; w < erle.erle_db[c].size(); w++) begin
+          if (erle.erle_db[c][w] < worst) worst = erle.erle_db[c][w];
+          mean_erle += erle.erle_db[c][w];
+          mean_ratio += erle.ratio_db[c][w];
+          count++;
+        end
+        mean_erle  = mean_erle / count;
+        mean_ratio = mean_ratio / count;
+        mode_name  = wideband[c] ? "wideband" : "narrowband";
+        note($sformatf(
+             "channel %0d (%s, ERL %.0f dB, delay %.0f ms): ERLE after 1 s mean %.1f dB, lowest window %.1f dB, Sin/e %.1f dB",
+             c,
+             mode_name,
+             erl[c],
+             delay[c],
+             mean_erle,
+             worst,
+             mean_ratio
+             ));
+        check(worst >= ErleTarget, $sformatf(
+              "channel %0d ERLE %.1f dB below %.0f dB after 1 s", c, worst, ErleTarget));
+      end
+    endtask
+  endclass
+
+  function automatic mh_tb_test mh_tb_create_test(string name);
+    case (name)
+      "basic": begin
+        mh_tb_test_basic test;
+        test = new();
+        return test;
+      end
+      "random_traffic": begin
+        mh_tb_test_random_traffic test;
+        test = new();
+        return test;
+      end
+      "reset_mid_traffic": begin
+        mh_tb_test_reset_mid_traffic test;
+        test = new();
+        return test;
+      end
+      "mode_switch_all": begin
+        mh_tb_test_mode_switch_all test;
+        test = new();
+        return test;
+      end
+      "enable_disable": begin
+        mh_tb_test_enable_disable test;
+        test = new();
+        return test;
+      end
+      "port_errors": begin
+        mh_tb_test_port_errors test;
+        test = new();
+        return test;
+      end
+      "strobe_errors": begin
+        mh_tb_test_strobe_errors test;
+        test = new();
+        return test;
+      end
+      "long_stall": begin
+        mh_tb_test_long_stall test;
+        test = new();
+        return test;
+      end
+      "small_wideband": begin
+        mh_tb_test_small_wideband test;
+        test = new();
+        return test;
+      end
+      "frame_load_wb": begin
+        mh_tb_test_frame_load_wb test;
+        test = new();
+        return test;
+      end
+      "slot_2000": begin
+        mh_tb_test_slot_2000 test;
+        test = new();
+        return test;
+      end
+      "erle": begin
+        mh_tb_test_erle test;
+        test = new();
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
