@@ -64,26 +64,26 @@ elab: $(RTL_SRC)
 # Build one testbench binary per parameter set
 $(BUILD)/rtl.f: $(RTL_F)
 	@mkdir -p $(BUILD)
-	sed 's|rtl/|$(RTL_DIR)/|' $(RTL_F) > $@
+	@sed 's|rtl/|$(RTL_DIR)/|' $(RTL_F) > $@
 
 $(BUILD)/sim_%/sim: $(BUILD)/rtl.f $(RTL_SRC) $(TB_SRC) $(CHECKERS)
 	@echo "build: testbench $*"
 	@mkdir -p $(BUILD)
-	$(VERILATOR) $(SIM_FLAGS) --top-module mh_lec_tb -f $(BUILD)/rtl.f $(TB_SRC) $(CHECKERS) \
+	@$(VERILATOR) $(SIM_FLAGS) --top-module mh_lec_tb -f $(BUILD)/rtl.f $(TB_SRC) $(CHECKERS) \
 		$(CONFIG_$*) --Mdir $(BUILD)/sim_$* -o sim > $(BUILD)/sim_$*.build.log 2>&1 \
 		|| { tail -30 $(BUILD)/sim_$*.build.log; exit 1; }
 
 $(BUILD)/unit_%/sim: $(UNIT_RTL) dv/unit/mh_filt_mem_tb.sv $(UNIT_CHECKERS)
 	@echo "build: unit testbench $*"
 	@mkdir -p $(BUILD)
-	$(VERILATOR) $(SIM_FLAGS) --top-module mh_filt_mem_tb -I$(RTL_DIR) dv/unit/mh_filt_mem_tb.sv \
+	@$(VERILATOR) $(SIM_FLAGS) --top-module mh_filt_mem_tb -I$(RTL_DIR) dv/unit/mh_filt_mem_tb.sv \
 		$(UNIT_RTL) $(UNIT_CHECKERS) $(CONFIG_$*) --Mdir $(BUILD)/unit_$* -o sim \
 		> $(BUILD)/unit_$*.build.log 2>&1 || { tail -30 $(BUILD)/unit_$*.build.log; exit 1; }
 
 $(BUILD)/model_selftest/sim: dv/tb/mh_ref_pkg.sv dv/tb/mh_ref_selftest.sv rtl/mh_defs.vh
 	@echo "build: reference model self-test"
 	@mkdir -p $(BUILD)
-	$(VERILATOR) $(SIM_FLAGS) --top-module mh_ref_selftest -Irtl dv/tb/mh_ref_pkg.sv \
+	@$(VERILATOR) $(SIM_FLAGS) --top-module mh_ref_selftest -Irtl dv/tb/mh_ref_pkg.sv \
 		dv/tb/mh_ref_selftest.sv --Mdir $(BUILD)/model_selftest -o sim \
 		> $(BUILD)/model_selftest.build.log 2>&1 || { tail -30 $(BUILD)/model_selftest.build.log; exit 1; }
 
@@ -110,6 +110,10 @@ test:
 	@$(PYTHON) dv/model/ipnlms_float.py --summary $(BUILD)/dump/*.txt > $(BUILD)/logs/ipnlms_float.log 2>&1; \
 		echo "EXIT $$?" >> $(BUILD)/logs/ipnlms_float.log
 	@scripts/summarize.sh $(BUILD)/logs $(TESTS) ipnlms_float
+
+# Run the mutant table against its tests
+mutants:
+	BUILD=$(BUILD) JOBS=$(JOBS) scripts/run_mutants.sh
 
 # Synthesize and time the full-size design on ASAP7 (outside CI)
 SYN_BUILD := $(abspath $(BUILD))/syn

@@ -482,22 +482,482 @@ channel's two wideband passes are adjacent in the job order.
 Detector, NLP and tone rules
 ----------------------------
 
-The double-talk detector, the nonlinear processor and the tone disabler are not
-part of this release. The following rules are fixed now because they constrain
-the units around them.
+The nonlinear processor is not part of this release. The following rules are
+fixed now because they constrain the units around it.
 
-* A sample whose Rin or Sin was missing holds every tracker: ERL, ERLE,
-  echo-path change, divergence, the background level and the comfort-noise
-  autocorrelations. A gap in Sin therefore never looks like divergence and never
-  clears a converged filter.
+* A sample whose Rin or Sin was missing holds the background level and the
+  comfort-noise autocorrelations, as it holds every tracker of the double-talk
+  detector.
 * A lag product of the comfort-noise autocorrelation counts only when both of
   its samples qualify in the same 10 ms block. A block refits only when at least
   ``NLP_BACKGROUND.MIN_QUALIFY`` samples qualified, and a refit whose reflection
   coefficients do not all have a magnitude below one keeps the previous filter.
-* When one Goertzel block inside a tone falls below the level threshold, the
-  tone timer is not restarted, and the phases of the valid blocks on each side
-  of it are compared after removing two blocks of expected advance. A phase
-  reversal in the middle of a block is therefore still found.
+
+Detectors
+---------
+
+The double-talk detector (``mh_dtd``) and the tone disabler (``mh_tone``) are
+specified here but are not part of this release. Until they are present, no
+pass is frozen by double talk or disabled by a tone, ``mu_eff`` equals ``MU``,
+``rec_ready`` is ``mh_norm``'s own readiness, and ``CH_ERLE``, ``CH_TONE``,
+``EPC_COUNT``, ``DIVERGE_COUNT`` and the detector interrupt bits read zero.
+
+Double-talk detector
+~~~~~~~~~~~~~~~~~~~~
+
+``mh_dtd`` decides for every sample of a channel whether the near end is
+talking over the echo, and it tracks the channel's ERL and ERLE, echo-path
+changes and divergence. It reads the pass record of sample n and the far-end
+activity that ``mh_norm`` computes for the same sample:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Source
+     - Meaning
+   * - ``d``, ``x``
+     - ``rec_sin``, ``rec_rin``
+     - d(n) and x(n), zero when missing
+   * - ``y``, ``e``
+     - ``rec_y``, ``rec_e``
+     - y(n) and e(n) of the pass
+   * - ``M``
+     - ``rec_max_abs``
+     - M(n), 16-bit unsigned
+   * - ``mode``
+     - ``rec_mode``
+     - Mode of the pass of sample n
+   * - ``far``
+     - ``mh_norm``
+     - 1 when ``(E(n) >> lg) >= FAR_FLOOR``
+
+A record uses the configuration that is active when it is taken. A record whose
+Rin or Sin was missing changes nothing in the detector, so the flags, the
+statistics and the raised-step count of the previous sample stay as they were.
+
+Powers are smoothed by a leaky integrator with shift S (0 to 15)::
+
+    leak(P, v, S) = P - (P >>> S) + v
+
+A steady input v leaves P between ``2^S * v`` and ``2^S * v + 2^S - 1``. Since
+every v is a product of two samples, an unsigned power stays below 2^46 and a
+signed one below 2^46 in magnitude, so the widths below never overflow.
+
+The detector processes a record that is not missing in this order::
+
+    # detector powers, every record
+    Pd  = leak(Pd,  d*d, SMOOTH)                 46-bit unsigned
+    Py  = leak(Py,  y*y, SMOOTH)                 46-bit unsigned
+    Pyd = leak(Pyd, y*d, SMOOTH)                 47-bit signed
+
+    # Geigel test confirmed by NCC
+    hit = (|d| << 15) >= THETA * M               |-2^15| = 2^15
+    if far = 0:                     hang = 0,         dt = 0
+    elif hit and ncc(Pyd, Pd, Py):  hang = HANGOVER,  dt = 1
+    elif hang > 0:                  hang = hang - 1,  dt = 1
+    else:                           dt = 0
+
+    # raised step
+    if boost > 0: boost = boost - 1
+
+    # restart tracking after a clearing pass, break runs on double talk
+    if mode = CLEAR: Pes = Pds, peak = -2^15, epc_run = 0, div_run = 0
+    if dt = 1:       epc_run = 0, div_run = 0
+
+    # tracking sample
+    if far = 1 and dt = 0 and mode = ADAPT:
+        Px   = leak(Px,  x*x, TRACK)             46-bit unsigned
+        Pds  = leak(Pds, d*d, TRACK)             46-bit unsigned
+        Pes  = leak(Pes, e*e, TRACK)             46-bit unsigned
+        erle = dB(Pds, Pes)
+        peak = max(peak, erle)                   16-bit signed
+        epc_run = min(epc_run + 1, 65535) if peak - erle > DROP, else 0
+        div_run = min(div_run + 1, 65535) if erle < LIMIT, else 0
+        epc     = epc_run > 0 and epc_run >= HOLD
+        diverge = div_run > 0 and div_run >= DIVERGE.TIME
+        if epc:     boost = EPC_BOOST.TIME, peak = erle, epc_run = 0
+        if diverge: peak = -2^15, epc_run = 0, div_run = 0
+
+``hang``, ``epc_run``, ``div_run`` and ``boost`` are 16-bit unsigned. A peak of
+-2^15 means that no ERLE has been seen since the last restart, clear or
+divergence.
+
+Double talk
+^^^^^^^^^^^
+
+``dt`` is the channel's double-talk flag. It freezes the channel's next pass
+and is reported as ``CH_STATE.DOUBLE_TALK``. A confirmed hit keeps the flag set
+for HANGOVER further samples. The flag is clear while the far end is inactive,
+because those passes are frozen anyway and a Geigel hit on far-end silence
+would otherwise reach into the next far-end burst.
+
+The cross-correlation test ``Pyd^2 <= NCC_T2 * Pd * Py / 2^16`` is made on
+16-bit mantissas. ``norm(V)`` and the MSB index are as in Step scalars::
+
+    a = |Pyd|
+    if a = 0:                 ncc = 1
+    elif Pd = 0 or Py = 0:    ncc = 0
+    else:
+        ma, md, my = norm(a), norm(Pd), norm(Py)     MSB indices ja, jd, jy
+        lhs = ma * ma                                 32-bit
+        rhs = NCC_T2 * md * my                        48-bit
+        k   = 16 + 2*ja - jd - jy
+        ncc = (lhs << k) <= rhs        for k >= 0
+        ncc = lhs <= (rhs << -k)       for k < 0
+
+The comparison is exact on these integers. Because lhs lies in
+``[2^30, 2^32)`` and rhs is below 2^48, ncc is 0 for every k >= 18 and 1 for
+every k <= -32 with a nonzero rhs, so k can be clamped to that range. The
+mantissa truncation moves the threshold by less than 2^-12 of its value. An echo
+estimate with no power gives a = 0 and confirms.
+
+ERL and ERLE
+^^^^^^^^^^^^
+
+ERLE is the ratio of Sin power to error power and ERL the ratio of Rin power to
+Sin power, both from the tracking powers and in signed dB Q8.8::
+
+    lg(V)    = 1024*j + LOG2_TABLE[i]          V = 0 is taken as 1, j = MSB index,
+                                               i = bits [14:9] of norm(V)
+    dB(U, V) = sat_16(((lg(U) - lg(V)) * 49321 + 2^15) >>> 16)
+    ERLE     = dB(Pds, Pes)
+    ERL      = dB(Px, Pds)
+
+``lg`` is log2 in Q6.10. The constant 49321 is ``10*log10(2) * 2^14``, rounded.
+``LOG2_TABLE[i]`` is ``round(1024 * log2(1 + (2i+1)/128))``, the value at the
+middle of each mantissa interval::
+
+      11   34   57   79  100  122  143  164
+     184  204  224  244  264  283  302  320
+     339  357  375  393  411  428  445  462
+     479  495  512  528  544  560  576  591
+     607  622  637  652  667  681  696  710
+     724  738  752  766  780  793  807  820
+     833  846  859  872  885  898  910  922
+     935  947  959  971  983  995 1007 1018
+
+The result differs from ``10*log10(U/V)`` by less than 0.08 dB inside the Q8.8
+range. ``CH_ERLE`` holds ``{ERL, ERLE}`` computed after every record, so it
+holds its value whenever the tracking powers hold. Note that this is the
+conventional ERLE, which near-end noise caps. It is not the figure used for the
+ERLE target.
+
+Echo-path change and divergence
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+An echo-path change is declared when ERLE stays more than DROP below its own
+peak for HOLD consecutive tracking samples. Samples that are not tracking
+samples neither count nor break the run, except that double talk and a
+clearing pass break it.
+The declaration sets ``IRQ_STATUS.EPC``, increments ``EPC_COUNT`` and starts
+the raised step. The peak restarts from the current ERLE, so a second
+declaration needs a further drop.
+
+While ``boost`` is nonzero the channel's raised-step flag is set and reads as
+``CH_STATE.EPC``. ``mh_norm`` samples the flag when it takes the channel's next
+record and computes that record's step scalars with ``mu_eff`` in place of
+``MU``::
+
+    mu_eff = max(MU, MU_EPC)     raised-step flag set
+    mu_eff = MU                  otherwise
+
+A declaration on sample n therefore raises the scalars of samples n+1 to
+n+TIME, counting only records that were not missing.
+
+Divergence is declared when ERLE stays below LIMIT for DIVERGE.TIME consecutive
+tracking samples. It requests a clear of the channel, which sets its
+clear-pending flag and is performed by the rules in Channel restart and clear.
+It also sets ``IRQ_STATUS.DIVERGE`` and increments ``DIVERGE_COUNT``. When both
+are declared on one sample, both take effect and the divergence assignments
+come last.
+
+The clearing pass that follows sets the tracking error power equal to the Sin
+power, so ERLE reads 0 dB and rises again as the filter reconverges. An
+echo-path jump during double talk is therefore found only after the double talk
+ends. Near-end speech that the detector misses also lowers the conventional
+ERLE, and an echo-path change can be declared within a few hundred samples of
+the end of a long double-talk period. Its only effect is a raised step for
+TIME samples.
+
+Tone disabler
+~~~~~~~~~~~~~
+
+``mh_tone`` looks for the 2100 Hz answer tone on both paths of every channel
+whose ``CH_TONE_ENABLE`` bit is set. A tone without phase reversals disables
+the channel's nonlinear processor (``CH_TONE.ANSWER``). A tone with phase
+reversals also disables the canceller (``CH_TONE.REVERSAL``): the channel's
+passes are disabled, so Sout = Sin and no coefficient is written. The channel
+is released once neither path has carried a signal for TONE_RELEASE blocks.
+
+Each channel has one Goertzel filter on Rin (input ``rec_rin``) and one on Sin
+(input ``rec_sin``). A missing sample enters as the zero it carries, and the
+tone disabler does not hold on it, so the block timing stays aligned. The
+coefficient ``c`` (``TONE_COEF``, signed), the sine ``q`` (``TONE_SINE``,
+unsigned), the block length ``N`` (``TONE_BLOCK``) and the rotation ``(rc, rs)``
+(``TONE_ROT_NB`` or ``TONE_ROT_WB``) are the narrowband or wideband values,
+chosen by ``rec_wideband``. An N below 2 is taken as 2.
+
+Goertzel filters
+^^^^^^^^^^^^^^^^
+
+For every record, each path with input u does::
+
+    s0 = sat_24(u + ((c * s1 + 2^13) >>> 14) - s2)
+    s2 = s1
+    s1 = s0                                      24-bit signed
+    E  = E + u*u                                 38-bit unsigned
+
+and then the channel does ``count = count + 1`` (8-bit). When count reaches N
+or more, the record closes a block and count returns to zero. For each path the
+block gives, from its final states::
+
+    G  = 2^14 * (s1*s1 + s2*s2) - c * s1 * s2     63-bit unsigned, never negative
+    re = s1 * 2^15 - c * s2                       40-bit signed
+    im = q * s2                                   40-bit signed
+    k  = max(0, bitlen(max(|re|, |im|)) - 15)
+    z  = (re >>> k, im >>> k)                     two 16-bit signed values
+
+    strong  = G >= (ABS * N * N) << 17
+    rel     = 8 * G >= REL * N * E
+    qualify = strong and rel
+    signal  = qualify or E >= (ABS * N) << 4
+
+after which s1, s2 and E of both paths return to zero. ``bitlen(v)`` is the
+number of significant bits of v (zero for v = 0).
+
+Up to rounding, G is ``2^14 * |X|^2``, where X is the block's DFT at the filter
+frequency w, and ``(re + j*im) / 2^15`` is ``X * exp(j*w*(N-1))``, whose
+constant factor cancels between blocks. For a tone of amplitude A at frequency
+w, ``|X|`` is about ``A*N/2``. So strong holds when the tone's mean power
+``A^2/2`` is at least ``16*ABS``, rel holds when the tone carries at least
+``REL/2^16`` of the block's energy, and signal holds when the block's mean
+power is at least ``16*ABS``.
+
+Tone and reversals
+^^^^^^^^^^^^^^^^^^
+
+A phase reversal is a sign change of the block phasor after the expected phase
+advance has been removed. For the current z and the z' of the previous
+qualifying block of the same path::
+
+    wr   = z'r * rc - z'i * rs                    33-bit signed
+    wi   = z'r * rs + z'i * rc
+    flip = (zr * wr + zi * wi) < 0                50-bit signed sum
+
+When one weak block lies between the two, the rotation of two blocks is used::
+
+    rc2 = sat_16((rc*rc - rs*rs + 2^14) >>> 15)
+    rs2 = sat_16((2*rc*rs + 2^14) >>> 15)
+
+Each path keeps ``run`` (8-bit), ``weak`` (1 bit), ``since`` (8-bit) and ``z'``.
+At every block end it does::
+
+    flip = valid = 0
+    if qualify and run = 0:           run = 1, since = 0
+    elif qualify:
+        flip  = test with (rc2, rs2) if weak = 1, else with (rc, rs)
+        run   = min(run + 1, 255)
+        since = min(since + 1, 255)
+        if flip: valid = (REV_MIN <= since <= REV_MAX), since = 0
+    elif run > 0 and weak = 0:        weak = 1, since = min(since + 1, 255)
+    else:                             run = 0, weak = 0, since = 0
+    if qualify:                       weak = 0, z' = z
+
+    detected = run >= max(MIN_BLOCKS, 1)
+    reversed = flip and valid and detected
+
+The first qualifying block starts a tone and is not tested. A single block that
+fails the tone test inside a tone does not restart the tone and is bridged by
+comparing the blocks on either side of it, which also finds a reversal in the
+middle of a block. A second such block ends the tone. A reversal counts only
+when it comes REV_MIN to REV_MAX blocks after the previous reversal, or after
+the start of the tone for the first one.
+
+The channel then combines its two paths::
+
+    ANSWER   = ANSWER or detected_rin or detected_sin
+    REVERSAL = REVERSAL or reversed_rin or reversed_sin
+    quiet    = 0 if signal_rin or signal_sin, else min(quiet + 1, 65535)
+    if (ANSWER or REVERSAL) and quiet >= max(TONE_RELEASE, 1):
+        ANSWER = 0, REVERSAL = 0, quiet = 0
+
+``quiet`` is 16-bit unsigned. ``IRQ_STATUS.TONE_ANSWER`` is set when ANSWER goes
+from 0 to 1, and ``IRQ_STATUS.TONE_REVERSAL`` when REVERSAL does. ``CH_TONE``
+reports both after every record. The release waits for the absence of any
+signal rather than of the tone, because modem or fax data follows the answer
+tone and the canceller must stay disabled while it lasts.
+
+The channel's NLP is disabled while ANSWER or REVERSAL is set, and its passes
+are disabled while REVERSAL is set. Both outputs are masked with the active
+``CH_TONE_ENABLE`` bit, so clearing the bit releases the channel at the strobe
+that activates it. While the bit is clear the channel's records change nothing
+in the tone disabler, ANSWER and REVERSAL are held at zero and the channel is
+kept fresh.
+
+Default tone settings
+^^^^^^^^^^^^^^^^^^^^^
+
+The reset values tune both filters to 2100 Hz with a 10 ms block, which places
+the tone on bin 21 at both rates:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Narrowband (8 kHz)
+     - Wideband (16 kHz)
+     - Computed as
+   * - N
+     - 80
+     - 160
+     - 10 ms of samples
+   * - c
+     - -2571 (0xF5F5)
+     - 22243 (0x56E3)
+     - ``round(2*cos(w) * 2^14)``, ``w = 2*pi*2100/rate``
+   * - q
+     - 32667 (0x7F9B)
+     - 24062 (0x5DFE)
+     - ``round(2*sin(w) * 2^14)``
+   * - (rc, rs)
+     - (32767, 0)
+     - (32767, 0)
+     - ``cos(w*N)``, ``sin(w*N)`` in Q1.15, saturated. ``w*N`` is 42 pi.
+
+ABS is 8161 (0x1FE1). Taking a full-scale sine as +3.14 dBm0, a -33 dBm0 sine
+has a mean power of 130,570 squared sample units, which is 16 times ABS. REL is
+0x4000, so a block qualifies when the tone carries a quarter of its energy. A
+reversal in the middle half of a block then fails the tone test and is bridged,
+and one nearer the block edge is seen between neighbouring blocks. REV_MIN and
+REV_MAX (40 and 50 blocks) bracket the 450 ms +/- 25 ms reversal interval of the
+V.25 answer tone, with room for the block quantization. TONE_RELEASE is 25
+blocks (250 ms).
+
+With the defaults, the consecutive-block test tolerates a frequency offset
+below 25 Hz and the bridged test one below 12.5 Hz, because the residual
+advance must stay under 90 degrees.
+
+Detector context
+~~~~~~~~~~~~~~~~
+
+Both units keep their per-channel state in a single-port RAM behind the
+``mh_ram_sp`` wrapper, with ``DEPTH = 8*NUM_CHANNELS`` and ``WIDTH = 48``. Word
+w of channel c is at address ``8*c + w``. The flags that the pass-mode lookup
+and ``mh_norm`` read are flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Word
+     - Contents
+   * - mh_dtd
+     - 0 to 5
+     - ``Pd``, ``Py``, ``Pyd``, ``Px``, ``Pds``, ``Pes`` in bits [46:0]
+   * - mh_dtd
+     - 6
+     - [15:0] ``hang``, [31:16] ``peak``, [47:32] ``epc_run``
+   * - mh_dtd
+     - 7
+     - [15:0] ``div_run``, [31:16] ``boost``
+   * - mh_dtd
+     - flops
+     - ``dt`` and raised-step flag per channel, fresh per channel
+   * - mh_tone
+     - 0, 3
+     - Rin, Sin: [23:0] ``s1``, [47:24] ``s2``
+   * - mh_tone
+     - 1, 4
+     - Rin, Sin: [37:0] ``E``, [45:38] ``run``, [46] ``weak``
+   * - mh_tone
+     - 2, 5
+     - Rin, Sin: [15:0] ``z'r``, [31:16] ``z'i``, [39:32] ``since``
+   * - mh_tone
+     - 6
+     - [7:0] ``count``, [23:8] ``quiet``
+   * - mh_tone
+     - flops
+     - ANSWER and REVERSAL per channel, fresh per channel
+
+Reset marks every channel fresh, and ``chan_restart`` marks the channels it
+names. The record of a fresh channel uses the initial context instead of
+reading the RAM, writes every word it uses and clears the fresh bit. The
+initial context is zero in every field except ``peak``, which is -2^15. A
+missing record leaves a fresh ``mh_dtd`` channel fresh, because the detector
+ignores it. The restart pulse also clears the channel's ``dt``, raised-step,
+ANSWER and REVERSAL flops, so the first pass after a restart is neither frozen
+nor disabled by a detector. If a restart names the channel whose record is in
+progress, the unit discards that record's writes and events and the channel
+stays fresh.
+
+Each unit takes one record at a time, starting in the cycle of ``rec_taken``.
+It writes its flags for the channel's next pass and pulses its done signal no
+later than 120 cycles after ``rec_taken``, and it has finished the record,
+context writes included, no later than 200 cycles after it. ``mh_norm``
+delivers the far-end activity of the record (``norm_far_valid``) no later than
+16 cycles after ``rec_taken``.
+
+Detector signals
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Description
+   * - ``norm_far_valid``, ``norm_far_active``
+     - norm
+     - dtd
+     - Pulse with the far-end activity of the record in progress
+   * - ``dtd_idle``, ``tone_idle``
+     - dtd, tone
+     - norm
+     - High when the unit can take a record. ``rec_ready`` is the AND of these
+       and of ``mh_norm``'s own readiness.
+   * - ``dtd_done``, ``tone_done``
+     - dtd, tone
+     - norm
+     - One-cycle pulse when the unit's flags for the record's channel are
+       written
+   * - ``dtd_freeze``
+     - dtd
+     - norm, nlp
+     - Bitmap of ``dt``
+   * - ``dtd_boost``
+     - dtd
+     - norm
+     - Bitmap of the raised-step flag
+   * - ``dtd_clear_valid``, ``dtd_clear_channel``
+     - dtd
+     - norm
+     - Divergence clear request, one-cycle pulse no later than ``dtd_done``
+   * - ``dtd_epc``, ``dtd_diverge``
+     - dtd
+     - regs
+     - One-cycle event pulses
+   * - ``dtd_stat_valid``, ``dtd_stat_channel``, ``dtd_stat_erle``
+     - dtd
+     - regs, nlp
+     - ``{ERL, ERLE}`` after every record (32 bits)
+   * - ``tone_disable``
+     - tone
+     - norm
+     - Bitmap of REVERSAL masked with ``cfg_tone_enable``
+   * - ``tone_nlp_off``
+     - tone
+     - nlp
+     - Bitmap of ANSWER or REVERSAL masked with ``cfg_tone_enable``
+   * - ``tone_answer``, ``tone_reversal``
+     - tone
+     - regs
+     - One-cycle event pulses
+   * - ``tone_stat_valid``, ``tone_stat_channel``, ``tone_stat_tone``
+     - tone
+     - regs
+     - ``{REVERSAL, ANSWER}`` after every record (2 bits)
 
 Performance
 -----------
@@ -632,6 +1092,11 @@ Global registers
      - RO
      - 0
      - [31:0] late handshakes on Rout
+   * - 0x02C
+     - EPC_COUNT
+     - RO
+     - 0
+     - [31:0] echo-path changes declared (zero until the detector is present)
    * - 0x030
      - UNDERRUN_FLAGS
      - W1C
@@ -647,6 +1112,11 @@ Global registers
      - W1C
      - 0
      - One bit per channel
+   * - 0x03C
+     - DIVERGE_COUNT
+     - RO
+     - 0
+     - [31:0] divergences declared (zero until the detector is present)
    * - 0x040
      - CH_ENABLE
      - SH
@@ -717,9 +1187,9 @@ Detector and NLP registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These registers are shadowed configuration of the double-talk detector, the
-nonlinear processor and the tone disabler. They are held and read back exactly
-like the other SH registers. Their fields are listed here so that the address
-map is fixed. See the known issues in the README for the units that use them.
+nonlinear processor and the tone disabler, and they take effect at the next
+accepted strobe like the other SH registers. In this release the units that use
+them are not present, so the registers are held and read back only.
 
 .. list-table::
    :header-rows: 1
@@ -734,23 +1204,23 @@ map is fixed. See the known issues in the README for the units that use them.
      - [15:0] THETA, Geigel threshold factor, Q1.15; [31:16] HANGOVER, samples
    * - 0x084
      - DTD_NCC
-     - 0x0006_C000
+     - 0x0096_C000
      - [15:0] NCC_T2, squared correlation threshold, Q0.16; [19:16] SMOOTH,
-       power smoothing shift
+       detector power shift; [23:20] TRACK, tracking power shift
    * - 0x088
      - EPC_DETECT
      - 0x0190_0600
-     - [15:0] DROP, ERLE drop in dB, Q8.8; [31:16] HOLD, samples the drop must
-       last
+     - [15:0] DROP, ERLE drop in dB, unsigned Q8.8; [31:16] HOLD, consecutive
+       tracking samples
    * - 0x08C
      - EPC_BOOST
      - 0x0640_8000
-     - [15:0] MU_EPC, Q0.16; [31:16] TIME, samples of raised step
+     - [15:0] MU_EPC, Q0.16; [31:16] TIME, records of raised step
    * - 0x090
      - DIVERGE
      - 0x0320_FA00
-     - [15:0] LIMIT, signed ERLE in dB, Q8.8; [31:16] TIME, samples below the
-       limit
+     - [15:0] LIMIT, signed ERLE in dB, Q8.8; [31:16] TIME, consecutive
+       tracking samples below the limit
    * - 0x0A0
      - NLP_GATE
      - 0x0000_1200
@@ -769,33 +1239,43 @@ map is fixed. See the known issues in the README for the units that use them.
      - [15:0] LFSR seed (a zero seed is taken as 1)
    * - 0x0C0
      - TONE_COEF
-     - 0x9A7E_0F8A
-     - [15:0] NB Goertzel coefficient 2cos(w), Q2.14; [31:16] WB coefficient
+     - 0x56E3_F5F5
+     - [15:0] NB Goertzel coefficient 2cos(w), signed Q2.14; [31:16] WB
+       coefficient
    * - 0x0C4
      - TONE_BLOCK
      - 0x0000_A050
-     - [7:0] NB block length; [15:8] WB block length, samples
+     - [7:0] NB block length; [15:8] WB block length, samples (below 2 taken
+       as 2)
    * - 0x0C8
      - TONE_LEVEL
-     - 0x4000_0100
-     - [15:0] ABS, minimum block energy; [31:16] REL, tone to total energy,
-       Q0.16
+     - 0x4000_1FE1
+     - [15:0] ABS, minimum mean tone power in units of 16 squared sample
+       units; [31:16] REL, minimum share of the block energy in the tone, Q0.16
    * - 0x0CC
      - TONE_TIMING
-     - 0x0028_0A05
-     - [7:0] MIN_BLOCKS; [15:8] REV_MIN, blocks; [23:16] REV_MAX, blocks
+     - 0x0032_2805
+     - [7:0] MIN_BLOCKS (0 taken as 1); [15:8] REV_MIN, blocks; [23:16]
+       REV_MAX, blocks
    * - 0x0D0
      - TONE_ROT_NB
-     - 0
-     - [15:0] cos, [31:16] sin of the expected phase advance per NB block, Q1.15
+     - 0x0000_7FFF
+     - [15:0] cos, [31:16] sin of the expected phase advance per NB block,
+       signed Q1.15
    * - 0x0D4
      - TONE_ROT_WB
-     - 0
-     - [15:0] cos, [31:16] sin of the expected phase advance per WB block, Q1.15
+     - 0x0000_7FFF
+     - [15:0] cos, [31:16] sin of the expected phase advance per WB block,
+       signed Q1.15
    * - 0x0D8
      - TONE_RELEASE
-     - 0x0000_0064
-     - [15:0] blocks without tone before release
+     - 0x0000_0019
+     - [15:0] blocks without signal on either path before release (0 taken
+       as 1)
+   * - 0x0DC
+     - TONE_SINE
+     - 0x5DFE_7F9B
+     - [15:0] NB 2sin(w), unsigned Q2.14; [31:16] WB
 
 Per-channel registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -873,8 +1353,8 @@ Requests that meet
      - The later one is kept and the overrun is counted.
    * - Slot while the output register holds an unaccepted beat
      - The new sample is dropped and counted.
-   * - Reciprocal requests of the step computation and of the NLP refit in one
-     cycle
+   * - Reciprocal requests of the step computation and of the NLP refit in
+       one cycle
      - The step computation is served. The refit request waits.
    * - ``CH_CLEAR`` against a divergence clear
      - Both set the same flag, so one clear is performed.

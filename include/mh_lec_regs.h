@@ -15,9 +15,11 @@
 #define MH_LEC_PROTOCOL_COUNT    0x020u
 #define MH_LEC_LATE_SOUT_COUNT   0x024u
 #define MH_LEC_LATE_ROUT_COUNT   0x028u
+#define MH_LEC_EPC_COUNT         0x02Cu
 #define MH_LEC_UNDERRUN_FLAGS    0x030u
 #define MH_LEC_OVERRUN_FLAGS     0x034u
 #define MH_LEC_DROP_FLAGS        0x038u
+#define MH_LEC_DIVERGE_COUNT     0x03Cu
 
 /* Shadowed configuration */
 #define MH_LEC_CH_ENABLE         0x040u
@@ -50,6 +52,7 @@
 #define MH_LEC_TONE_ROT_NB       0x0D0u
 #define MH_LEC_TONE_ROT_WB       0x0D4u
 #define MH_LEC_TONE_RELEASE      0x0D8u
+#define MH_LEC_TONE_SINE         0x0DCu
 
 /* Per-channel block */
 #define MH_LEC_CH_BASE           0x400u
@@ -138,6 +141,8 @@
 #define MH_LEC_DTD_NCC_NCC_T2_MASK        0x0000FFFFu
 #define MH_LEC_DTD_NCC_SMOOTH_SHIFT       16
 #define MH_LEC_DTD_NCC_SMOOTH_MASK        0x000F0000u
+#define MH_LEC_DTD_NCC_TRACK_SHIFT        20
+#define MH_LEC_DTD_NCC_TRACK_MASK         0x00F00000u
 
 /* EPC_DETECT */
 #define MH_LEC_EPC_DETECT_DROP_SHIFT      0
@@ -213,6 +218,12 @@
 #define MH_LEC_TONE_RELEASE_BLOCKS_SHIFT  0
 #define MH_LEC_TONE_RELEASE_BLOCKS_MASK   0x0000FFFFu
 
+/* TONE_SINE */
+#define MH_LEC_TONE_SINE_NB_SHIFT         0
+#define MH_LEC_TONE_SINE_NB_MASK          0x0000FFFFu
+#define MH_LEC_TONE_SINE_WB_SHIFT         16
+#define MH_LEC_TONE_SINE_WB_MASK          0xFFFF0000u
+
 /* CH_STATE */
 #define MH_LEC_CH_STATE_CLEAR_PENDING_SHIFT  0
 #define MH_LEC_CH_STATE_CLEAR_PENDING_MASK   0x00000001u
@@ -261,6 +272,8 @@
 #define MH_LEC_PROTOCOL_COUNT_RESET       0x00000000u
 #define MH_LEC_LATE_SOUT_COUNT_RESET      0x00000000u
 #define MH_LEC_LATE_ROUT_COUNT_RESET      0x00000000u
+#define MH_LEC_EPC_COUNT_RESET            0x00000000u
+#define MH_LEC_DIVERGE_COUNT_RESET        0x00000000u
 #define MH_LEC_UNDERRUN_FLAGS_RESET       0x00000000u
 #define MH_LEC_OVERRUN_FLAGS_RESET        0x00000000u
 #define MH_LEC_DROP_FLAGS_RESET           0x00000000u
@@ -277,7 +290,7 @@
 #define MH_LEC_EPS_RESET                  0x00002000u
 #define MH_LEC_FAR_FLOOR_RESET            0x00002000u
 #define MH_LEC_DTD_GEIGEL_RESET           0x00C84000u
-#define MH_LEC_DTD_NCC_RESET              0x0006C000u
+#define MH_LEC_DTD_NCC_RESET              0x0096C000u
 #define MH_LEC_EPC_DETECT_RESET           0x01900600u
 #define MH_LEC_EPC_BOOST_RESET            0x06408000u
 #define MH_LEC_DIVERGE_RESET              0x0320FA00u
@@ -285,12 +298,13 @@
 #define MH_LEC_NLP_RAMP_RESET             0x00400200u
 #define MH_LEC_NLP_BACKGROUND_RESET       0x00400008u
 #define MH_LEC_NLP_CNG_RESET              0x00000001u
-#define MH_LEC_TONE_COEF_RESET            0x9A7E0F8Au
+#define MH_LEC_TONE_COEF_RESET            0x56E3F5F5u
 #define MH_LEC_TONE_BLOCK_RESET           0x0000A050u
-#define MH_LEC_TONE_LEVEL_RESET           0x40000100u
-#define MH_LEC_TONE_TIMING_RESET          0x00280A05u
-#define MH_LEC_TONE_ROT_NB_RESET          0x00000000u
-#define MH_LEC_TONE_ROT_WB_RESET          0x00000000u
-#define MH_LEC_TONE_RELEASE_RESET         0x00000064u
+#define MH_LEC_TONE_LEVEL_RESET           0x40001FE1u
+#define MH_LEC_TONE_TIMING_RESET          0x00322805u
+#define MH_LEC_TONE_ROT_NB_RESET          0x00007FFFu
+#define MH_LEC_TONE_ROT_WB_RESET          0x00007FFFu
+#define MH_LEC_TONE_RELEASE_RESET         0x00000019u
+#define MH_LEC_TONE_SINE_RESET            0x5DFE7F9Bu
 
 #endif /* MH_LEC_REGS_H */

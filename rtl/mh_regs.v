@@ -84,7 +84,7 @@ module mh_regs #(
   localparam [31:0] EpsReset = 32'h0000_2000;
   localparam [31:0] FarFloorReset = 32'h0000_2000;
   localparam [31:0] DtdGeigelReset = 32'h00C8_4000;
-  localparam [19:0] DtdNccReset = 20'h6_C000;
+  localparam [23:0] DtdNccReset = 24'h96_C000;
   localparam [31:0] EpcDetectReset = 32'h0190_0600;
   localparam [31:0] EpcBoostReset = 32'h0640_8000;
   localparam [31:0] DivergeReset = 32'h0320_FA00;
@@ -93,13 +93,14 @@ module mh_regs #(
   localparam [7:0] NlpSmoothReset = 8'h08;
   localparam [15:0] NlpQualifyReset = 16'h0040;
   localparam [15:0] NlpCngReset = 16'h0001;
-  localparam [31:0] ToneCoefReset = 32'h9A7E_0F8A;
+  localparam [31:0] ToneCoefReset = 32'h56E3_F5F5;
   localparam [15:0] ToneBlockReset = 16'hA050;
-  localparam [31:0] ToneLevelReset = 32'h4000_0100;
-  localparam [23:0] ToneTimingReset = 24'h28_0A05;
-  localparam [31:0] ToneRotNbReset = 32'h0000_0000;
-  localparam [31:0] ToneRotWbReset = 32'h0000_0000;
-  localparam [15:0] ToneReleaseReset = 16'h0064;
+  localparam [31:0] ToneLevelReset = 32'h4000_1FE1;
+  localparam [23:0] ToneTimingReset = 24'h32_2805;
+  localparam [31:0] ToneRotNbReset = 32'h0000_7FFF;
+  localparam [31:0] ToneRotWbReset = 32'h0000_7FFF;
+  localparam [15:0] ToneReleaseReset = 16'h0019;
+  localparam [31:0] ToneSineReset = 32'h5DFE_7F9B;
 
   // APB decode
   reg [WordW-1:0] addr_reg;
@@ -138,7 +139,7 @@ module mh_regs #(
 
   // Detector, NLP and tone shadows
   reg [31:0] dtd_geigel_reg;
-  reg [19:0] dtd_ncc_reg;
+  reg [23:0] dtd_ncc_reg;
   reg [31:0] epc_detect_reg;
   reg [31:0] epc_boost_reg;
   reg [31:0] diverge_reg;
@@ -154,6 +155,7 @@ module mh_regs #(
   reg [31:0] tone_rot_nb_reg;
   reg [31:0] tone_rot_wb_reg;
   reg [15:0] tone_release_reg;
+  reg [31:0] tone_sine_reg;
 
   // Channel restart and clear
   reg [MapW-1:0] clear_request_reg;
@@ -221,7 +223,7 @@ module mh_regs #(
       `MH_REG_DTD_NCC, `MH_REG_EPC_DETECT, `MH_REG_EPC_BOOST, `MH_REG_DIVERGE,
       `MH_REG_NLP_GATE, `MH_REG_NLP_RAMP, `MH_REG_NLP_BACKGROUND, `MH_REG_NLP_CNG,
       `MH_REG_TONE_COEF, `MH_REG_TONE_BLOCK, `MH_REG_TONE_LEVEL, `MH_REG_TONE_TIMING,
-      `MH_REG_TONE_ROT_NB, `MH_REG_TONE_ROT_WB, `MH_REG_TONE_RELEASE:
+      `MH_REG_TONE_ROT_NB, `MH_REG_TONE_ROT_WB, `MH_REG_TONE_RELEASE, `MH_REG_TONE_SINE:
       shadow_select = 1'b1;
       default: shadow_select = 1'b0;
     endcase
@@ -278,10 +280,11 @@ module mh_regs #(
       tone_rot_nb_reg <= ToneRotNbReset;
       tone_rot_wb_reg <= ToneRotWbReset;
       tone_release_reg <= ToneReleaseReset;
+      tone_sine_reg <= ToneSineReset;
     end else if (write_done) begin
       case (addr_byte)
         `MH_REG_DTD_GEIGEL: dtd_geigel_reg <= s_apb_pwdata;
-        `MH_REG_DTD_NCC: dtd_ncc_reg <= s_apb_pwdata[19:0];
+        `MH_REG_DTD_NCC: dtd_ncc_reg <= s_apb_pwdata[23:0];
         `MH_REG_EPC_DETECT: epc_detect_reg <= s_apb_pwdata;
         `MH_REG_EPC_BOOST: epc_boost_reg <= s_apb_pwdata;
         `MH_REG_DIVERGE: diverge_reg <= s_apb_pwdata;
@@ -299,6 +302,7 @@ module mh_regs #(
         `MH_REG_TONE_ROT_NB: tone_rot_nb_reg <= s_apb_pwdata;
         `MH_REG_TONE_ROT_WB: tone_rot_wb_reg <= s_apb_pwdata;
         `MH_REG_TONE_RELEASE: tone_release_reg <= s_apb_pwdata[15:0];
+        `MH_REG_TONE_SINE: tone_sine_reg <= s_apb_pwdata;
         default: ;
       endcase
     end
@@ -532,6 +536,8 @@ module mh_regs #(
         `MH_REG_PROTOCOL_COUNT: read_data = protocol_count_reg;
         `MH_REG_LATE_SOUT_COUNT: read_data = late_sout_count_reg;
         `MH_REG_LATE_ROUT_COUNT: read_data = late_rout_count_reg;
+        `MH_REG_EPC_COUNT: read_data = {DataW{1'b0}};
+        `MH_REG_DIVERGE_COUNT: read_data = {DataW{1'b0}};
         `MH_REG_UNDERRUN_FLAGS: read_data = underrun_flags;
         `MH_REG_OVERRUN_FLAGS: read_data = overrun_flags;
         `MH_REG_DROP_FLAGS: read_data = drop_flags;
@@ -548,7 +554,7 @@ module mh_regs #(
         `MH_REG_EPS: read_data = eps_shadow_reg;
         `MH_REG_FAR_FLOOR: read_data = far_floor_shadow_reg;
         `MH_REG_DTD_GEIGEL: read_data = dtd_geigel_reg;
-        `MH_REG_DTD_NCC: read_data = {12'd0, dtd_ncc_reg};
+        `MH_REG_DTD_NCC: read_data = {8'd0, dtd_ncc_reg};
         `MH_REG_EPC_DETECT: read_data = epc_detect_reg;
         `MH_REG_EPC_BOOST: read_data = epc_boost_reg;
         `MH_REG_DIVERGE: read_data = diverge_reg;
@@ -563,6 +569,7 @@ module mh_regs #(
         `MH_REG_TONE_ROT_NB: read_data = tone_rot_nb_reg;
         `MH_REG_TONE_ROT_WB: read_data = tone_rot_wb_reg;
         `MH_REG_TONE_RELEASE: read_data = {16'd0, tone_release_reg};
+        `MH_REG_TONE_SINE: read_data = tone_sine_reg;
         default: read_mapped = 1'b0;
       endcase
     end

@@ -452,7 +452,7 @@ package mh_tb_pkg;
 
       // Detector, NLP and tone configuration
       define_sh(`MH_REG_DTD_GEIGEL, 32'hFFFF_FFFF, 32'h00C8_4000);
-      define_sh(`MH_REG_DTD_NCC, 32'h000F_FFFF, 32'h0006_C000);
+      define_sh(`MH_REG_DTD_NCC, 32'h00FF_FFFF, 32'h0096_C000);
       define_sh(`MH_REG_EPC_DETECT, 32'hFFFF_FFFF, 32'h0190_0600);
       define_sh(`MH_REG_EPC_BOOST, 32'hFFFF_FFFF, 32'h0640_8000);
       define_sh(`MH_REG_DIVERGE, 32'hFFFF_FFFF, 32'h0320_FA00);
@@ -460,13 +460,14 @@ package mh_tb_pkg;
       define_sh(`MH_REG_NLP_RAMP, 32'hFFFF_FFFF, 32'h0040_0200);
       define_sh(`MH_REG_NLP_BACKGROUND, 32'hFFFF_00FF, 32'h0040_0008);
       define_sh(`MH_REG_NLP_CNG, 32'h0000_FFFF, 32'h0000_0001);
-      define_sh(`MH_REG_TONE_COEF, 32'hFFFF_FFFF, 32'h9A7E_0F8A);
+      define_sh(`MH_REG_TONE_COEF, 32'hFFFF_FFFF, 32'h56E3_F5F5);
       define_sh(`MH_REG_TONE_BLOCK, 32'h0000_FFFF, 32'h0000_A050);
-      define_sh(`MH_REG_TONE_LEVEL, 32'hFFFF_FFFF, 32'h4000_0100);
-      define_sh(`MH_REG_TONE_TIMING, 32'h00FF_FFFF, 32'h0028_0A05);
-      define_sh(`MH_REG_TONE_ROT_NB, 32'hFFFF_FFFF, 32'h0000_0000);
-      define_sh(`MH_REG_TONE_ROT_WB, 32'hFFFF_FFFF, 32'h0000_0000);
-      define_sh(`MH_REG_TONE_RELEASE, 32'h0000_FFFF, 32'h0000_0064);
+      define_sh(`MH_REG_TONE_LEVEL, 32'hFFFF_FFFF, 32'h4000_1FE1);
+      define_sh(`MH_REG_TONE_TIMING, 32'h00FF_FFFF, 32'h0032_2805);
+      define_sh(`MH_REG_TONE_ROT_NB, 32'hFFFF_FFFF, 32'h0000_7FFF);
+      define_sh(`MH_REG_TONE_ROT_WB, 32'hFFFF_FFFF, 32'h0000_7FFF);
+      define_sh(`MH_REG_TONE_RELEASE, 32'h0000_FFFF, 32'h0000_0019);
+      define_sh(`MH_REG_TONE_SINE, 32'hFFFF_FFFF, 32'h5DFE_7F9B);
       reset();
     endfunction
 
@@ -518,6 +519,8 @@ package mh_tb_pkg;
       words.push_back(`MH_REG_PROTOCOL_COUNT);
       words.push_back(`MH_REG_LATE_SOUT_COUNT);
       words.push_back(`MH_REG_LATE_ROUT_COUNT);
+      words.push_back(`MH_REG_EPC_COUNT);
+      words.push_back(`MH_REG_DIVERGE_COUNT);
       words.push_back(`MH_REG_UNDERRUN_FLAGS);
       words.push_back(`MH_REG_OVERRUN_FLAGS);
       words.push_back(`MH_REG_DROP_FLAGS);
@@ -536,7 +539,7 @@ package mh_tb_pkg;
       case (word)
         `MH_REG_ID, `MH_REG_CONFIG, `MH_REG_STATUS, `MH_REG_FRAME_COUNT, `MH_REG_FRAME_LOAD,
         `MH_REG_STROBE_ERR_COUNT, `MH_REG_PROTOCOL_COUNT, `MH_REG_LATE_SOUT_COUNT,
-        `MH_REG_LATE_ROUT_COUNT:
+        `MH_REG_LATE_ROUT_COUNT, `MH_REG_EPC_COUNT, `MH_REG_DIVERGE_COUNT:
         return RegRo;
         `MH_REG_IRQ_STATUS, `MH_REG_UNDERRUN_FLAGS, `MH_REG_OVERRUN_FLAGS, `MH_REG_DROP_FLAGS:
         return RegW1c;
@@ -570,6 +573,7 @@ package mh_tb_pkg;
         `MH_REG_PROTOCOL_COUNT: return protocol_count;
         `MH_REG_LATE_SOUT_COUNT: return late_count[Sout];
         `MH_REG_LATE_ROUT_COUNT: return late_count[Rout];
+        `MH_REG_EPC_COUNT, `MH_REG_DIVERGE_COUNT: return 0;
         `MH_REG_UNDERRUN_FLAGS: return underrun_flags;
         `MH_REG_OVERRUN_FLAGS: return overrun_flags;
         `MH_REG_DROP_FLAGS: return drop_flags;

@@ -1,0 +1,157 @@
+Test plan
+=========
+
+The block is verified against one transaction-level reference model, written
+from the specification without reference to the RTL. The model computes every
+channel's Sout, Rout, pass mode and statistics sample by sample, bit-exact. A
+transaction layer around it models the frame schedule, the slot table, the
+input sorting, the output registers under the sink's stalls and the register
+file. The top-level scoreboard compares every Sout and Rout beat (data, TUSER
+and the cycle in which TVALID rises) and every register read with these models.
+
+Only the filter and the coefficient and history memory have a testbench of
+their own, because their pipeline timing and saturation corners are hard to
+reach from the ports. It checks every record field against its own pass model.
+
+Every run starts from random initial state (Verilator ``--x-initial unique``
+with ``+verilator+rand+reset+2``) with all bound checkers and assertions on.
+Seeds are fixed, so every run repeats exactly.
+
+Stimulus
+--------
+
+The plant stands in for the analog side. Each channel has a far-end source
+(white noise, a speech-like source or silence), a hybrid modelled as a sparse
+echo path with a pure delay of up to 40 ms and a short dispersive tail scaled to
+an ERL of 6 to 20 dB, a near-end talker (speech-like or full-scale clipped) and
+near-end noise at a set level below the far end. The APB master writes at random
+cycles, including the last cycle before a strobe and the strobe cycle. The
+output sinks stall at random and for long stretches.
+
+Parameter sets
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - NUM_CHANNELS
+     - MAX_TAPS
+     - SLOT_FIRST
+     - SLOT_PITCH
+     - Strobe period
+     - Used for
+   * - ship
+     - 32
+     - 1024
+     - 64
+     - 720
+     - 48,000
+     - Timing targets, mode switches
+   * - mid
+     - 8
+     - 64
+     - 32
+     - 64
+     - 7,000
+     - Protocol, error and reset tests
+   * - small
+     - 2
+     - 8
+     - 4
+     - 2
+     - 2,500
+     - Smallest legal size (credit and tail overrun)
+   * - erle
+     - 4
+     - 1024
+     - 64
+     - 16
+     - 5,500
+     - Convergence and the floating-point comparison
+
+The ERLE runs use four channels and a short slot table because a second of
+channel time at the shipped frame length would take too long in simulation. The
+channel arithmetic does not depend on the number of channels or the slot table.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Set
+     - Checks
+   * - ``selftest``
+     - model
+     - Reference model against vectors from an independent implementation of
+       the specification's arithmetic
+   * - ``filt_mem``
+     - unit
+     - Pass arithmetic, modes, saturation, fill masking and memory bus timing,
+       at 1,024 and 8 taps
+   * - ``basic``
+     - mid, ship
+     - Narrowband and wideband channels, every beat and register
+   * - ``random_traffic``
+     - mid
+     - Random modes, stalls, register writes at T0-1 and T0, missing,
+       duplicate and illegal beats, commanded clears
+   * - ``reset_mid_traffic``
+     - mid
+     - Reset in mid-frame, quiet ports during reset, an access on every port in
+       the first cycle after it
+   * - ``enable_disable``
+     - mid
+     - Late enable, disable and wideband to narrowband in mid-traffic
+   * - ``port_errors``
+     - mid
+     - Exact counters, flags and interrupts for port errors, W1C against a set
+   * - ``strobe_errors``
+     - mid
+     - Early strobe ignored and flagged, missing strobe stalls the schedule
+   * - ``long_stall``
+     - mid
+     - Drops and late handshakes under long stalls, later slots unmoved
+   * - ``small_wideband``
+     - small
+     - All channels wideband at the smallest size, no deadlock
+   * - ``mode_switch_all``
+     - ship
+     - All channels switch mode at one strobe with the write in T0-1
+   * - ``frame_load_wb``
+     - ship
+     - Frame load of 32 wideband channels against the 36,000-cycle target
+   * - ``slot_2000``
+     - ship
+     - Slot variation over 2,000 frames of mixed traffic
+   * - ``erle``
+     - erle
+     - ERLE after 1 s against the 30 dB target, and sample dumps for the
+       floating-point IPNLMS, which must agree within 1 dB in every 10 ms window
+
+Assertions
+----------
+
+Bound checkers carry the protocol rules and the invariants in every run:
+
+* AXI4-Stream rules on all four streams and APB rules on the register port.
+* Output slots never move.
+* Every tap of an active channel is written exactly once per pass, and no tap of
+  a frozen or disabled channel is written.
+* No coefficient or history bank sees two accesses in one cycle.
+* The job credit, the tail's one-record-at-a-time rule, the 128-cycle scalar
+  budget and the 200-cycle record budget.
+
+The design keeps no per-channel context in RAM in this release, so the rule
+that no context word is read before it is written has nothing to check yet.
+
+Mutants
+-------
+
+``make mutants`` applies each one-line fault of the mutant table to a copy of the
+RTL and runs the test named in its row. These are deliberate test bugs that
+never enter the product. A mutant is killed when its test fails or the
+testbench's cycle watchdog ends it. A build error is not a kill, and such a row
+leaves the table.

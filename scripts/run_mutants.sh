@@ -1,0 +1,70 @@
+#!/usr/bin/env bash
+# Apply each mutant of the table to a copy of the RTL and run its test
+set -u
+build=${BUILD:-build}/mutants
+table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.txt
+jobs=${JOBS:-$(nproc)}
+
+# Run one mutant: id file line test old new
+if [ "${1:-}" = --one ]; then
+  id=$2 file=$3 line=$4 test=$5 old=$6 new=$7
+  dir=$build/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+  if ! python3 scripts/apply_mutant.py "$dir/$file" "$line" "$old" "$new"; then
+    echo "$id GONE"
+    exit 0
+  fi
+  name=${test%@*}
+  config=${test#*@}
+  case $config in
+    unit | unitsmall) target=$dir/unit_$config/sim ;;
+    *) target=$dir/sim_$config/sim ;;
+  esac
+  if ! make --no-print-directory -s BUILD="$dir" RTL_DIR="$dir/rtl" "$target" > "$dir/build.log" 2>&1; then
+    echo "$id NOBUILD"
+    exit 0
+  fi
+  timeout 900 "$target" +TEST="$name" +SEED=1 +seed=1 +verilator+seed+1 +verilator+rand+reset+2 \
+    > "$dir/run.log" 2>&1
+  status=$?
+  if [ $status -eq 124 ]; then
+    echo "$id TIMEOUT"
+  elif [ $status -ne 0 ] || ! grep -q "^TEST $name PASSED" "$dir/run.log"; then
+    echo "$id KILLED"
+  else
+    echo "$id SURVIVED"
+  fi
+  exit 0
+fi
+
+mkdir -p "$build"
+rows=$(($(wc -l < "$table") - 1))
+echo "mutants: running $rows mutants, $jobs at a time"
+tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line class test old new; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
+done | xargs -0 -n 6 -P "$jobs" "$0" --one | sort > "$build/results.txt"
+
+# Report every row and fail on a missing, undecided or unwaived result
+status=0
+[ "$(wc -l < "$build/results.txt")" -eq "$rows" ] || { echo "mutants: results missing"; status=1; }
+while read -r id verdict; do
+  reason=$(grep "^$id " "$waivers" 2>/dev/null | cut -d' ' -f2-)
+  case $verdict in
+    KILLED) echo "$id killed" ;;
+    GONE | NOBUILD) echo "$id $verdict (row leaves the table)" ;;
+    SURVIVED)
+      if [ -n "$reason" ]; then
+        echo "$id survived, waived: $reason"
+      else
+        echo "$id SURVIVED"
+        status=1
+      fi
+      ;;
+    *) echo "$id $verdict"; status=1 ;;
+  esac
+done < "$build/results.txt"
+echo "mutants: $(grep -c KILLED "$build/results.txt") killed of $rows"
+exit $status
