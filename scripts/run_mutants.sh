@@ -27,11 +27,15 @@ if [ "${1:-}" = --one ]; then
     echo "$id NOBUILD"
     exit 0
   fi
-  timeout 900 "$target" +TEST="$name" +SEED=1 +seed=1 +verilator+seed+1 +verilator+rand+reset+2 \
-    > "$dir/run.log" 2>&1
+  # Bound memory and time, so a mutant that hangs the simulator cannot take the machine
+  (
+    ulimit -v 8000000
+    timeout 900 "$target" +TEST="$name" +SEED=1 +seed=1 +verilator+seed+1 \
+      +verilator+rand+reset+2 > "$dir/run.log" 2>&1
+  )
   status=$?
-  if [ $status -eq 124 ]; then
-    echo "$id TIMEOUT"
+  if [ $status -eq 124 ] || [ $status -ge 128 ]; then
+    echo "$id HANG"
   elif [ $status -ne 0 ] || ! grep -q "^TEST $name PASSED" "$dir/run.log"; then
     echo "$id KILLED"
   else
@@ -55,11 +59,11 @@ while read -r id verdict; do
   case $verdict in
     KILLED) echo "$id killed" ;;
     GONE | NOBUILD) echo "$id $verdict (row leaves the table)" ;;
-    SURVIVED)
+    SURVIVED | HANG)
       if [ -n "$reason" ]; then
-        echo "$id survived, waived: $reason"
+        echo "$id $verdict, waived: $reason"
       else
-        echo "$id SURVIVED"
+        echo "$id $verdict"
         status=1
       fi
       ;;
