@@ -34,7 +34,7 @@ module mh_filt #(
     input  wire [`MH_SAMPLE_W-1:0] mem_hist1,
     output wire                    coef_wr_valid,
     output wire [    `MH_CH_W-1:0] coef_wr_channel,
-    output wire [             8:0] coef_wr_pair,
+    output wire [  `MH_PAIR_W-1:0] coef_wr_pair,
     output wire [  `MH_COEF_W-1:0] coef_wr_data0,
     output wire [  `MH_COEF_W-1:0] coef_wr_data1,
 
@@ -65,7 +65,6 @@ module mh_filt #(
   localparam integer ModeW = `MH_MODE_W;
   localparam integer ProductW = CoefW + SampleW;
   localparam integer TapWeightedW = 2 * SampleW;
-  localparam integer PairW = 9;
   localparam integer PairCountW = $clog2(MAX_TAPS / 2);
 
   // Cycles from the read of a pair to its write-back. It must be odd so that
@@ -265,7 +264,7 @@ module mh_filt #(
   assign coef_wr_valid = stage_valid_reg[WriteStage] &
       ((write_mode == `MH_MODE_ADAPT) | (write_mode == `MH_MODE_CLEAR));
   assign coef_wr_channel = stage_channel_reg[WriteStage];
-  assign coef_wr_pair = {{(PairW - PairCountW) {1'b0}}, stage_pair_reg[WriteStage]};
+  assign coef_wr_pair = {{(`MH_PAIR_W - PairCountW) {1'b0}}, stage_pair_reg[WriteStage]};
 
   mh_filt_acc u_acc (
       .clk(clk),

@@ -44,7 +44,7 @@ module mh_frame_in #(
   reg                        illegal_reg;
   reg     [       Depth-1:0] written_reg;
   reg     [       Depth-1:0] written_next;
-  reg     [`MH_SAMPLE_W-1:0] data_mem        [0:Depth-1];
+  reg     [`MH_SAMPLE_W-1:0] data_reg        [0:Depth-1];
 
   wire                       beat_legal;
   wire    [       AddrW-1:0] stage_addr;
@@ -104,13 +104,13 @@ module mh_frame_in #(
   // Store sample data
   always @(posedge clk) begin
     if (stage_valid_reg) begin
-      data_mem[stage_addr] <= stage_data_reg;
+      data_reg[stage_addr] <= stage_data_reg;
     end
   end
 
   // Read the processing half
   assign read_written = written_reg[read_addr];
-  assign read_data = data_mem[read_addr];
+  assign read_data = data_reg[read_addr];
 
   genvar index;
   generate

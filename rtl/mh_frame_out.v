@@ -40,7 +40,7 @@ module mh_frame_out #(
 
   reg     [       Depth-1:0] valid_reg;
   reg     [       Depth-1:0] valid_next;
-  reg     [`MH_SAMPLE_W-1:0] data_mem         [0:Depth-1];
+  reg     [`MH_SAMPLE_W-1:0] data_reg         [0:Depth-1];
   reg                        out_valid_reg;
   reg                        out_fresh_reg;
   reg     [`MH_SAMPLE_W-1:0] out_data_reg;
@@ -89,7 +89,7 @@ module mh_frame_out #(
   // Store sample data
   always @(posedge clk) begin
     if (wr_valid) begin
-      data_mem[write_addr] <= wr_data;
+      data_reg[write_addr] <= wr_data;
     end
   end
 
@@ -108,7 +108,7 @@ module mh_frame_out #(
     end else if (load) begin
       out_valid_reg <= 1'b1;
       out_fresh_reg <= 1'b1;
-      out_data_reg  <= data_mem[read_addr];
+      out_data_reg  <= data_reg[read_addr];
       out_user_reg  <= examine_entry;
     end else begin
       out_fresh_reg <= 1'b0;

@@ -8,143 +8,141 @@ module mh_lec #(
     parameter integer SLOT_FIRST = 64,
     parameter integer SLOT_PITCH = 720
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        frame_strobe,
+    input wire clk,
+    input wire rst_n,
+    input wire frame_strobe,
 
-    input  wire        s_rin_tvalid,
-    output wire        s_rin_tready,
-    input  wire [15:0] s_rin_tdata,
-    input  wire [5:0]  s_rin_tuser,
+    input  wire                    s_rin_tvalid,
+    output wire                    s_rin_tready,
+    input  wire [`MH_SAMPLE_W-1:0] s_rin_tdata,
+    input  wire [ `MH_TUSER_W-1:0] s_rin_tuser,
 
-    input  wire        s_sin_tvalid,
-    output wire        s_sin_tready,
-    input  wire [15:0] s_sin_tdata,
-    input  wire [5:0]  s_sin_tuser,
+    input  wire                    s_sin_tvalid,
+    output wire                    s_sin_tready,
+    input  wire [`MH_SAMPLE_W-1:0] s_sin_tdata,
+    input  wire [ `MH_TUSER_W-1:0] s_sin_tuser,
 
-    output wire        m_sout_tvalid,
-    input  wire        m_sout_tready,
-    output wire [15:0] m_sout_tdata,
-    output wire [5:0]  m_sout_tuser,
+    output wire                    m_sout_tvalid,
+    input  wire                    m_sout_tready,
+    output wire [`MH_SAMPLE_W-1:0] m_sout_tdata,
+    output wire [ `MH_TUSER_W-1:0] m_sout_tuser,
 
-    output wire        m_rout_tvalid,
-    input  wire        m_rout_tready,
-    output wire [15:0] m_rout_tdata,
-    output wire [5:0]  m_rout_tuser,
+    output wire                    m_rout_tvalid,
+    input  wire                    m_rout_tready,
+    output wire [`MH_SAMPLE_W-1:0] m_rout_tdata,
+    output wire [ `MH_TUSER_W-1:0] m_rout_tuser,
 
-    input  wire        s_apb_psel,
-    input  wire        s_apb_penable,
-    input  wire        s_apb_pwrite,
-    input  wire [11:0] s_apb_paddr,
-    input  wire [31:0] s_apb_pwdata,
-    output wire [31:0] s_apb_prdata,
-    output wire        s_apb_pready,
-    output wire        s_apb_pslverr,
+    input  wire                      s_apb_psel,
+    input  wire                      s_apb_penable,
+    input  wire                      s_apb_pwrite,
+    input  wire [`MH_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`MH_APB_DATA_W-1:0] s_apb_pwdata,
+    output wire [`MH_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                      s_apb_pready,
+    output wire                      s_apb_pslverr,
 
-    output wire        irq
+    output wire irq
 );
 
-  localparam integer PairW = 9;
-
   // Active configuration
-  wire [31:0] cfg_enable;
-  wire [31:0] cfg_wideband;
-  wire [31:0] cfg_freeze;
-  wire [31:0] cfg_bypass;
-  wire [15:0] cfg_mu;
-  wire [15:0] cfg_ka;
-  wire [31:0] cfg_delta;
-  wire [31:0] cfg_eps;
-  wire [31:0] cfg_far_floor;
-  wire [31:0] chan_restart;
-  wire [31:0] chan_clear;
+  wire [                31:0] cfg_enable;
+  wire [                31:0] cfg_wideband;
+  wire [                31:0] cfg_freeze;
+  wire [                31:0] cfg_bypass;
+  wire [                15:0] cfg_mu;
+  wire [                15:0] cfg_ka;
+  wire [                31:0] cfg_delta;
+  wire [                31:0] cfg_eps;
+  wire [                31:0] cfg_far_floor;
+  wire [                31:0] chan_restart;
+  wire [                31:0] chan_clear;
 
   // Job bus
-  wire                     job_valid;
-  wire [`MH_CH_W-1:0]      job_channel;
-  wire                     job_subframe;
-  wire                     job_wideband;
-  wire [`MH_SAMPLE_W-1:0]  job_rin;
-  wire [`MH_SAMPLE_W-1:0]  job_sin;
-  wire                     job_missing;
+  wire                        job_valid;
+  wire [        `MH_CH_W-1:0] job_channel;
+  wire                        job_subframe;
+  wire                        job_wideband;
+  wire [    `MH_SAMPLE_W-1:0] job_rin;
+  wire [    `MH_SAMPLE_W-1:0] job_sin;
+  wire                        job_missing;
 
   // Step scalars
-  wire [`MH_STEP_A_W-1:0]  step_a;
-  wire [`MH_STEP_B_W-1:0]  step_b;
-  wire [`MH_SHIFT_W-1:0]   step_shift;
-  wire [`MH_MODE_W-1:0]    step_mode;
-  wire                     step_disable;
-  wire                     step_done;
-  wire [`MH_CH_W-1:0]      step_done_channel;
+  wire [    `MH_STEP_A_W-1:0] step_a;
+  wire [    `MH_STEP_B_W-1:0] step_b;
+  wire [     `MH_SHIFT_W-1:0] step_shift;
+  wire [      `MH_MODE_W-1:0] step_mode;
+  wire                        step_disable;
+  wire                        step_done;
+  wire [        `MH_CH_W-1:0] step_done_channel;
 
   // Memory bus
-  wire [`MH_SAMPLE_W-1:0]  mem_oldest;
-  wire                     mem_rd_valid;
-  wire                     mem_rd_last;
-  wire [`MH_COEF_W-1:0]    mem_coef0;
-  wire [`MH_COEF_W-1:0]    mem_coef1;
-  wire [`MH_SAMPLE_W-1:0]  mem_hist0;
-  wire [`MH_SAMPLE_W-1:0]  mem_hist1;
-  wire                     coef_wr_valid;
-  wire [`MH_CH_W-1:0]      coef_wr_channel;
-  wire [PairW-1:0]         coef_wr_pair;
-  wire [`MH_COEF_W-1:0]    coef_wr_data0;
-  wire [`MH_COEF_W-1:0]    coef_wr_data1;
+  wire [    `MH_SAMPLE_W-1:0] mem_oldest;
+  wire                        mem_rd_valid;
+  wire                        mem_rd_last;
+  wire [      `MH_COEF_W-1:0] mem_coef0;
+  wire [      `MH_COEF_W-1:0] mem_coef1;
+  wire [    `MH_SAMPLE_W-1:0] mem_hist0;
+  wire [    `MH_SAMPLE_W-1:0] mem_hist1;
+  wire                        coef_wr_valid;
+  wire [        `MH_CH_W-1:0] coef_wr_channel;
+  wire [      `MH_PAIR_W-1:0] coef_wr_pair;
+  wire [      `MH_COEF_W-1:0] coef_wr_data0;
+  wire [      `MH_COEF_W-1:0] coef_wr_data1;
 
   // Record bus
-  wire                     rec_valid;
-  wire                     rec_ready;
-  wire                     rec_taken;
-  wire [`MH_CH_W-1:0]      rec_channel;
-  wire                     rec_subframe;
-  wire                     rec_wideband;
-  wire [`MH_SAMPLE_W-1:0]  rec_rin;
-  wire [`MH_SAMPLE_W-1:0]  rec_sin;
-  wire [`MH_SAMPLE_W-1:0]  rec_oldest;
-  wire [`MH_SAMPLE_W-1:0]  rec_y;
-  wire [`MH_SAMPLE_W-1:0]  rec_e;
-  wire [`MH_SAMPLE_W-1:0]  rec_sout;
-  wire [`MH_L1_W-1:0]      rec_l1;
-  wire [`MH_WEIGHTED_W-1:0] rec_weighted;
-  wire [`MH_SAMPLE_W-1:0]  rec_max_abs;
-  wire                     rec_missing;
-  wire [`MH_MODE_W-1:0]    rec_mode;
-  wire                     rec_disable;
+  wire                        rec_valid;
+  wire                        rec_ready;
+  wire                        rec_taken;
+  wire [        `MH_CH_W-1:0] rec_channel;
+  wire                        rec_subframe;
+  wire                        rec_wideband;
+  wire [    `MH_SAMPLE_W-1:0] rec_rin;
+  wire [    `MH_SAMPLE_W-1:0] rec_sin;
+  wire [    `MH_SAMPLE_W-1:0] rec_oldest;
+  wire [    `MH_SAMPLE_W-1:0] rec_y;
+  wire [    `MH_SAMPLE_W-1:0] rec_e;
+  wire [    `MH_SAMPLE_W-1:0] rec_sout;
+  wire [        `MH_L1_W-1:0] rec_l1;
+  wire [  `MH_WEIGHTED_W-1:0] rec_weighted;
+  wire [    `MH_SAMPLE_W-1:0] rec_max_abs;
+  wire                        rec_missing;
+  wire [      `MH_MODE_W-1:0] rec_mode;
+  wire                        rec_disable;
 
   // Frame events
-  wire                     frame_accept;
-  wire                     frame_reject;
-  wire                     frame_load_valid;
-  wire [15:0]              frame_load;
-  wire                     engine_busy;
-  wire                     underrun_valid;
-  wire [63:0]              underrun_map;
-  wire                     unexpected_valid;
-  wire                     overrun_rin_valid;
-  wire [`MH_CH_W-1:0]      overrun_rin_channel;
-  wire                     overrun_sin_valid;
-  wire [`MH_CH_W-1:0]      overrun_sin_channel;
-  wire                     illegal_rin;
-  wire                     illegal_sin;
-  wire                     drop_sout_valid;
-  wire [`MH_CH_W-1:0]      drop_sout_channel;
-  wire                     drop_rout_valid;
-  wire [`MH_CH_W-1:0]      drop_rout_channel;
-  wire                     late_sout;
-  wire                     late_rout;
+  wire                        frame_accept;
+  wire                        frame_reject;
+  wire                        frame_load_valid;
+  wire [                15:0] frame_load;
+  wire                        engine_busy;
+  wire                        underrun_valid;
+  wire [                63:0] underrun_map;
+  wire                        unexpected_valid;
+  wire                        overrun_rin_valid;
+  wire [        `MH_CH_W-1:0] overrun_rin_channel;
+  wire                        overrun_sin_valid;
+  wire [        `MH_CH_W-1:0] overrun_sin_channel;
+  wire                        illegal_rin;
+  wire                        illegal_sin;
+  wire                        drop_sout_valid;
+  wire [        `MH_CH_W-1:0] drop_sout_channel;
+  wire                        drop_rout_valid;
+  wire [        `MH_CH_W-1:0] drop_rout_channel;
+  wire                        late_sout;
+  wire                        late_rout;
 
   // Statistics
-  wire                     stat_valid;
-  wire [`MH_CH_W-1:0]      stat_channel;
-  wire [31:0]              stat_power;
-  wire [31:0]              stat_l1;
-  wire [`MH_STATE_W-1:0]   stat_state;
+  wire                        stat_valid;
+  wire [        `MH_CH_W-1:0] stat_channel;
+  wire [                31:0] stat_power;
+  wire [                31:0] stat_l1;
+  wire [     `MH_STATE_W-1:0] stat_state;
 
   // Low-priority reciprocal port, reserved for the comfort-noise refit
-  wire                     lp_recip_ready;
-  wire                     lp_recip_valid;
+  wire                        lp_recip_ready;
+  wire                        lp_recip_valid;
   wire [`MH_RECIP_MANT_W-1:0] lp_recip_mant;
-  wire [`MH_RECIP_EXP_W-1:0]  lp_recip_exp;
+  wire [ `MH_RECIP_EXP_W-1:0] lp_recip_exp;
 
   mh_frame #(
       .NUM_CHANNELS(NUM_CHANNELS),

@@ -30,7 +30,7 @@ module mh_mem #(
     input wire coef_wr_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`MH_CH_W-1:0] coef_wr_channel,
-    input wire [8:0] coef_wr_pair,
+    input wire [`MH_PAIR_W-1:0] coef_wr_pair,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`MH_COEF_W-1:0] coef_wr_data0,
     input wire [`MH_COEF_W-1:0] coef_wr_data1

@@ -4,6 +4,6 @@ hierarchy -check -top mh_lec
 proc
 flatten
 opt_clean
-tee -o build/elab/check.log check -assert
+check -assert
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
 stat
