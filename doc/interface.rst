@@ -273,7 +273,9 @@ takes subframe 1 of every enabled wideband channel in increasing channel order.
 Every enabled channel runs its full pass every sample, whether it adapts, is
 frozen or is bypassed, so the frame's cycle count depends only on the mode mix.
 The engine is idle once Sout and Rout of the last job are in the output buffer
-and the step scalars of every job of the frame have been written.
+and the step scalars of every job of the frame have been written. Its first
+idle cycle is the later of the cycle after the last ``sout_wr_valid`` and the
+second cycle after the last ``step_done`` of the frame.
 ``FRAME_LOAD`` holds the number of cycles from T0 to the first idle cycle of the
 last accepted frame.
 
