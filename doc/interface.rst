@@ -1012,7 +1012,9 @@ T0 of an accepted strobe, unless an SH write completes in T0 itself.
 Status and counters
 ~~~~~~~~~~~~~~~~~~~
 
-Interrupt status bits are sticky and write-one-to-clear. A hardware set and a
+Interrupt status bits are sticky and write-one-to-clear. FRAME is set by every
+accepted strobe, STROBE_ERR by every ignored one, and the port error bits by the
+events of Sample input ports and Sample output ports. A hardware set and a
 software clear of the same bit in the same cycle leave the bit set. ``irq`` is
 registered and is high in the cycle after any bit of ``IRQ_STATUS & IRQ_ENABLE``
 is set.

@@ -185,5 +185,6 @@ endmodule
 
 bind mh_filt mh_filt_sva #(
     .MAX_TAPS(MAX_TAPS),
-    .WRITE_LATENCY(WriteLatency)
+    // Write-back latency W as the specification fixes it
+    .WRITE_LATENCY(9)
 ) u_filt_sva (.*);

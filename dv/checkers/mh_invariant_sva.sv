@@ -13,18 +13,32 @@ module mh_invariant_sva #(
 
     input logic frame_accept,
 
+    input logic [31:0] cfg_wideband,
+    input logic [31:0] cfg_freeze,
+    input logic [31:0] cfg_bypass,
+    input logic [31:0] cfg_far_floor,
+    input logic [31:0] chan_restart,
+    input logic [31:0] chan_clear,
+
     input logic                  job_valid,
     input logic [  `MH_CH_W-1:0] job_channel,
     input logic                  job_wideband,
     input logic [`MH_MODE_W-1:0] step_mode,
     input logic                  step_disable,
 
-    input logic                coef_wr_valid,
-    input logic [`MH_CH_W-1:0] coef_wr_channel,
-    input logic [         8:0] coef_wr_pair,
+    input logic                  coef_wr_valid,
+    input logic [  `MH_CH_W-1:0] coef_wr_channel,
+    input logic [           8:0] coef_wr_pair,
+    input logic [`MH_COEF_W-1:0] coef_wr_data0,
+    input logic [`MH_COEF_W-1:0] coef_wr_data1,
 
-    input logic rec_valid,
-    input logic rec_taken,
+    input logic                    rec_valid,
+    input logic                    rec_taken,
+    input logic [    `MH_CH_W-1:0] rec_channel,
+    input logic                    rec_wideband,
+    input logic [`MH_SAMPLE_W-1:0] rec_rin,
+    input logic [`MH_SAMPLE_W-1:0] rec_oldest,
+    input logic                    rec_missing,
 
     input logic                   m_sout_tvalid,
     input logic                   m_sout_tready,
@@ -37,41 +51,111 @@ module mh_invariant_sva #(
   localparam integer CountW = 11;
   localparam integer TimerW = 32;
   localparam logic [TimerW-1:0] TimerMax = {TimerW{1'b1}};
+  localparam integer EnergyW = `MH_ENERGY_W;
+  localparam integer WideLog = $clog2(MAX_TAPS);
+
+  // Channel state rebuilt from the unit buses
+  logic [NUM_CHANNELS-1:0] clear_pending_reg;
+  logic [NUM_CHANNELS-1:0] adapt_reg;
+  logic [EnergyW-1:0] energy_reg[NUM_CHANNELS];
+
+  logic rec_in_range;
+  logic signed [31:0] rin_value;
+  logic signed [31:0] oldest_value;
+  logic [EnergyW-1:0] rin_square;
+  logic [EnergyW-1:0] oldest_square;
+  logic [EnergyW-1:0] energy_before;
+  logic [EnergyW-1:0] energy_after;
+  logic [EnergyW-1:0] record_power;
+  logic record_far;
+
+  logic job_in_range;
+  logic job_disabled;
+  logic job_frozen;
+  logic job_pending;
+  logic [`MH_MODE_W-1:0] job_mode;
+
+  // Energy and far-end activity of the record being taken
+  always_comb begin
+    rec_in_range = 32'(rec_channel) < NUM_CHANNELS;
+    rin_value = 32'($signed(rec_rin));
+    oldest_value = 32'($signed(rec_oldest));
+    rin_square = EnergyW'(rin_value * rin_value);
+    oldest_square = EnergyW'(oldest_value * oldest_value);
+    energy_before = rec_in_range ? energy_reg[rec_channel] : '0;
+    energy_after = energy_before + rin_square - oldest_square;
+    record_power = energy_after >> (rec_wideband ? WideLog : WideLog - 1);
+    record_far = record_power >= EnergyW'(cfg_far_floor);
+  end
+
+  // Mode that the pass of a starting job must take
+  always_comb begin
+    job_in_range = 32'(job_channel) < NUM_CHANNELS;
+    job_disabled = cfg_bypass[job_channel];
+    job_frozen   = cfg_freeze[job_channel] || !(job_in_range && adapt_reg[job_channel]);
+    job_pending  = !job_in_range || clear_pending_reg[job_channel];
+    if (job_disabled || job_frozen) begin
+      job_mode = job_pending ? `MH_MODE_HOLD_ZERO : `MH_MODE_HOLD;
+    end else begin
+      job_mode = job_pending ? `MH_MODE_CLEAR : `MH_MODE_ADAPT;
+    end
+  end
+
+  // Update the channel state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_pending_reg <= '1;
+      adapt_reg <= '0;
+      for (int c = 0; c < NUM_CHANNELS; c++) energy_reg[c] <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (chan_restart[c]) begin
+          energy_reg[c] <= '0;
+          adapt_reg[c]  <= 1'b0;
+        end else if (rec_taken && 32'(rec_channel) == c) begin
+          energy_reg[c] <= energy_after;
+          adapt_reg[c]  <= record_far && !rec_missing;
+        end
+
+        // A request in the cycle of the clearing pass keeps the flag set
+        if (chan_restart[c] || chan_clear[c]) begin
+          clear_pending_reg[c] <= 1'b1;
+        end else if (job_valid && 32'(job_channel) == c && job_mode == `MH_MODE_CLEAR) begin
+          clear_pending_reg[c] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // Pass in flight, from job_valid to rec_taken
   logic pass_open_reg;
-  logic mode_known_reg;
   logic step_cycle_reg;
   logic [`MH_CH_W-1:0] pass_channel_reg;
   logic [CountW-1:0] pass_pairs_reg;
   logic [`MH_MODE_W-1:0] pass_mode_reg;
+  logic pass_disabled_reg;
   logic [CountW-1:0] write_count_reg;
 
-  wire [`MH_MODE_W-1:0] current_mode = step_cycle_reg ? step_mode : pass_mode_reg;
-  wire writing_mode = (current_mode == `MH_MODE_ADAPT) || (current_mode == `MH_MODE_CLEAR);
+  wire pass_writes = (pass_mode_reg == `MH_MODE_ADAPT) || (pass_mode_reg == `MH_MODE_CLEAR);
   wire [CountW-1:0] writes_so_far = write_count_reg + {{(CountW - 1) {1'b0}}, coef_wr_valid};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pass_open_reg   <= 1'b0;
-      mode_known_reg  <= 1'b0;
       step_cycle_reg  <= 1'b0;
       write_count_reg <= '0;
     end else begin
       step_cycle_reg <= job_valid;
       if (job_valid) begin
-        pass_open_reg    <= 1'b1;
-        mode_known_reg   <= 1'b0;
+        pass_open_reg <= 1'b1;
         pass_channel_reg <= job_channel;
-        pass_pairs_reg   <= job_wideband ? CountW'(MAX_TAPS / 2) : CountW'(MAX_TAPS / 4);
-        write_count_reg  <= '0;
+        pass_pairs_reg <= cfg_wideband[job_channel] ? CountW'(MAX_TAPS / 2) : CountW'(MAX_TAPS / 4);
+        pass_mode_reg <= job_mode;
+        pass_disabled_reg <= job_disabled;
+        write_count_reg <= '0;
       end else begin
         if (rec_taken) pass_open_reg <= 1'b0;
         if (coef_wr_valid) write_count_reg <= write_count_reg + 1'b1;
-      end
-      if (step_cycle_reg) begin
-        mode_known_reg <= 1'b1;
-        pass_mode_reg  <= step_mode;
       end
     end
   end
@@ -81,19 +165,50 @@ module mh_invariant_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> !pass_open_reg)
   else $error("job_valid while the previous pass has no record taken");
 
-  // Disabled passes never write
-  a_disable_mode :
+  a_job_band :
   assert property (@(posedge clk) disable iff (!rst_n)
-      step_cycle_reg && step_disable |->
-      (step_mode == `MH_MODE_HOLD) || (step_mode == `MH_MODE_HOLD_ZERO))
-  else $error("disabled pass with mode %0d", step_mode);
+      job_valid |-> job_in_range && job_wideband == cfg_wideband[job_channel])
+  else $error("job for channel %0d with wideband %0b", job_channel, job_wideband);
+
+  // Pass mode from the channel state and the active configuration
+  a_pass_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) step_cycle_reg |-> step_mode == pass_mode_reg)
+  else
+    $error(
+        "channel %0d pass answered with mode %0d, expected %0d",
+        pass_channel_reg,
+        step_mode,
+        pass_mode_reg
+    );
+
+  a_pass_disable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_cycle_reg |-> step_disable == pass_disabled_reg)
+  else
+    $error(
+        "channel %0d pass answered with disable %0b, expected %0b",
+        pass_channel_reg,
+        step_disable,
+        pass_disabled_reg
+    );
+
+  // The far-end energy is a sum of squares
+  a_energy_sign :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_taken |-> rec_in_range && energy_before + rin_square >= oldest_square)
+  else
+    $error(
+        "channel %0d far-end energy %0d falls by %0d",
+        rec_channel,
+        energy_before + rin_square,
+        oldest_square
+    );
 
   // Every write belongs to the pass in flight, pair by pair in order
   a_write_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      coef_wr_valid |-> pass_open_reg && (mode_known_reg || step_cycle_reg) &&
-      coef_wr_channel == pass_channel_reg && {2'b00, coef_wr_pair} == write_count_reg &&
-      write_count_reg < pass_pairs_reg)
+      coef_wr_valid |-> pass_open_reg && coef_wr_channel == pass_channel_reg &&
+      {2'b00, coef_wr_pair} == write_count_reg && write_count_reg < pass_pairs_reg)
   else
     $error(
         "coefficient write to channel %0d pair %0d, pass channel %0d with %0d of %0d pairs written",
@@ -106,20 +221,34 @@ module mh_invariant_sva #(
 
   // No tap of a frozen or disabled channel is written
   a_no_write_held :
-  assert property (@(posedge clk) disable iff (!rst_n) coef_wr_valid |-> writing_mode)
-  else $error("coefficient write in mode %0d", current_mode);
+  assert property (@(posedge clk) disable iff (!rst_n) coef_wr_valid |-> pass_writes)
+  else
+    $error(
+        "coefficient write to channel %0d in a pass of mode %0d", coef_wr_channel, pass_mode_reg
+    );
+
+  a_clear_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coef_wr_valid && pass_mode_reg == `MH_MODE_CLEAR |-> coef_wr_data0 == '0 && coef_wr_data1 == '0)
+  else
+    $error(
+        "clearing pass writes %0h %0h to channel %0d pair %0d",
+        coef_wr_data0,
+        coef_wr_data1,
+        coef_wr_channel,
+        coef_wr_pair
+    );
 
   // Every tap of an adapting or clearing pass is written exactly once
   a_writes_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_taken |-> pass_open_reg && mode_known_reg &&
-      (writes_so_far == (writing_mode ? pass_pairs_reg : '0)))
+      rec_taken |-> pass_open_reg && (writes_so_far == (pass_writes ? pass_pairs_reg : '0)))
   else
     $error(
         "record of channel %0d taken after %0d pair writes in mode %0d (%0d pairs)",
         pass_channel_reg,
         writes_so_far,
-        current_mode,
+        pass_mode_reg,
         pass_pairs_reg
     );
 
@@ -199,7 +328,15 @@ module mh_invariant_sva #(
 
   c_full_write :
   cover property (@(posedge clk) disable iff (!rst_n)
-      rec_taken && writing_mode && writes_so_far == pass_pairs_reg);
+      rec_taken && pass_writes && writes_so_far == pass_pairs_reg);
+  c_clear_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rec_taken && pass_mode_reg == `MH_MODE_CLEAR && writes_so_far == pass_pairs_reg);
+  c_far_frozen :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job_disabled && !cfg_freeze[job_channel] && job_frozen);
+  c_far_active :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_taken && record_far && !rec_missing);
   c_sout_beat :
   cover property (@(posedge clk) disable iff (!rst_n) sout_start);
 
@@ -214,6 +351,12 @@ bind mh_lec mh_invariant_sva #(
     .clk(clk),
     .rst_n(rst_n),
     .frame_accept(frame_accept),
+    .cfg_wideband(cfg_wideband),
+    .cfg_freeze(cfg_freeze),
+    .cfg_bypass(cfg_bypass),
+    .cfg_far_floor(cfg_far_floor),
+    .chan_restart(chan_restart),
+    .chan_clear(chan_clear),
     .job_valid(job_valid),
     .job_channel(job_channel),
     .job_wideband(job_wideband),
@@ -222,8 +365,15 @@ bind mh_lec mh_invariant_sva #(
     .coef_wr_valid(coef_wr_valid),
     .coef_wr_channel(coef_wr_channel),
     .coef_wr_pair(coef_wr_pair),
+    .coef_wr_data0(coef_wr_data0),
+    .coef_wr_data1(coef_wr_data1),
     .rec_valid(rec_valid),
     .rec_taken(rec_taken),
+    .rec_channel(rec_channel),
+    .rec_wideband(rec_wideband),
+    .rec_rin(rec_rin),
+    .rec_oldest(rec_oldest),
+    .rec_missing(rec_missing),
     .m_sout_tvalid(m_sout_tvalid),
     .m_sout_tready(m_sout_tready),
     .m_sout_tuser(m_sout_tuser),

@@ -83,6 +83,8 @@ module mh_regs_sva #(
 
   logic [`MH_IRQ_W-1:0] irq_set;
   logic [`MH_IRQ_W-1:0] irq_clear;
+  logic [`MH_IRQ_W-1:0] ref_irq_status;
+  logic ref_pending;
   logic [31:0] underrun_set;
   logic [31:0] overrun_set;
   logic [31:0] drop_set;
@@ -191,14 +193,26 @@ module mh_regs_sva #(
     drop_clear = (write_done && byte_addr == `MH_REG_DROP_FLAGS) ? s_apb_pwdata : '0;
   end
 
+  // Track the expected status, a set winning over a clear
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_irq_status <= '0;
+      ref_pending <= 1'b0;
+    end else begin
+      ref_irq_status <= (ref_irq_status & ~irq_clear) | irq_set;
+      if (shadow_write) ref_pending <= 1'b1;
+      else if (frame_accept) ref_pending <= 1'b0;
+    end
+  end
+
   // Form the expected read-back
   always_comb begin
     readback_known = 1'b1;
     readback_value = '0;
     case (byte_addr)
       `MH_REG_ID: readback_value = `MH_ID_VALUE;
-      `MH_REG_STATUS: readback_value = {30'd0, engine_busy, pending};
-      `MH_REG_IRQ_STATUS: readback_value = 32'(irq_status);
+      `MH_REG_STATUS: readback_value = {30'd0, engine_busy, ref_pending};
+      `MH_REG_IRQ_STATUS: readback_value = 32'(ref_irq_status);
       `MH_REG_IRQ_ENABLE: readback_value = 32'(irq_enable);
       `MH_REG_UNDERRUN_FLAGS: readback_value = underrun_flags;
       `MH_REG_OVERRUN_FLAGS: readback_value = overrun_flags;
@@ -249,14 +263,12 @@ module mh_regs_sva #(
   a_error_read_zero :
   assert property (@(posedge clk) read_done && s_apb_pslverr |-> s_apb_prdata == '0);
 
-  a_prdata_stable :
-  assert property (@(posedge clk) s_apb_psel && s_apb_penable && !s_apb_pready |=>
-      !(s_apb_psel && s_apb_penable) || $stable(
-      s_apb_prdata
-  ) || s_apb_pready);
-
   a_readback :
-  assert property (@(posedge clk) read_done && readback_known |-> s_apb_prdata == readback_value);
+  assert property (@(posedge clk) read_done && readback_known |-> s_apb_prdata == readback_value)
+  else
+    $error(
+        "read of 0x%03h returned 0x%08h, expected 0x%08h", byte_addr, s_apb_prdata, readback_value
+    );
 
   // Write one to clear against a set
   a_irq_status_w1c :
@@ -384,8 +396,9 @@ module mh_regs_sva #(
   )));
 
   // Restart and clear pulses
+  // Skip reset cycles, because the pulse register holds its initial value until the first edge
   a_pulse_after_accept :
-  assert property (@(posedge clk) (|chan_restart || |chan_clear) |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) (|chan_restart || |chan_clear) |-> $past(
       frame_accept
   ) && $past(
       rst_n

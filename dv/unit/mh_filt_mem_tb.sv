@@ -14,7 +14,7 @@ module mh_filt_mem_tb #(
   localparam integer RingMask = RingSize - 1;
   localparam integer MaxErrors = 20;
   localparam longint RecordTimeout = 400;
-  localparam longint WriteTimeout = 2 + longint'(MaxPairs) + RecordTimeout;
+  localparam longint WriteLatency = 9;
 
   localparam longint CoefMax = 64'sd8388607;
   localparam longint CoefMin = -64'sd8388608;
@@ -259,7 +259,6 @@ module mh_filt_mem_tb #(
   int write_seen[2];
   int write_data0[2][MaxPairs];
   int write_data1[2][MaxPairs];
-  int write_latency = -1;
 
   // Records
   record_t expected_records[$];
@@ -571,7 +570,7 @@ module mh_filt_mem_tb #(
   endfunction
 
   function automatic longint write_due(int slot);
-    return write_job_cycle[slot] + 2 + longint'(write_seen[slot]) + longint'(write_latency);
+    return write_job_cycle[slot] + 2 + longint'(write_seen[slot]) + WriteLatency;
   endfunction
 
   function automatic void check_writes();
@@ -579,15 +578,17 @@ module mh_filt_mem_tb #(
     int pair;
     longint latency;
 
-    // Missing write-backs once the latency is known
+    // Report a write-back that did not come in its cycle
     for (int k = 0; k < 2; k++) begin
-      if (write_active[k] && write_latency >= 0 && cycle >= write_due(k) && !coef_wr_valid) begin
-        fail($sformatf("write-back of channel %0d pair %0d missing", write_channel[k], write_seen[k]
+      if (write_active[k] && cycle >= write_due(k) && !coef_wr_valid) begin
+        fail($sformatf(
+             "write-back of channel %0d pair %0d missing in cycle %0d",
+             write_channel[k],
+             write_seen[k],
+             write_due(
+                 k
+             )
              ));
-        write_active[k] = 1'b0;
-      end
-      if (write_active[k] && write_latency < 0 && cycle > write_job_cycle[k] + WriteTimeout) begin
-        fail($sformatf("no write-back for the pass of channel %0d", write_channel[k]));
         write_active[k] = 1'b0;
       end
     end
@@ -608,14 +609,9 @@ module mh_filt_mem_tb #(
 
     pair = write_seen[slot];
     latency = cycle - write_job_cycle[slot] - 2 - longint'(pair);
-    if (write_latency < 0) begin
-      if (latency % 2 != 1) fail($sformatf("write-back latency W = %0d is not odd", latency));
-      write_latency = int'(latency);
-      $display("[%0d] write-back latency W = %0d cycles", cycle, latency);
-    end else if (latency != longint'(write_latency)) begin
+    if (latency != WriteLatency)
       fail($sformatf(
-           "write-back of pair %0d at W = %0d, earlier W = %0d", pair, latency, write_latency));
-    end
+           "write-back of pair %0d at W = %0d, expected W = %0d", pair, latency, WriteLatency));
     if (int'(coef_wr_channel) != write_channel[slot] || int'(coef_wr_pair) != pair)
       fail($sformatf(
            "write-back to channel %0d pair %0d, expected channel %0d pair %0d",
