@@ -31,13 +31,14 @@ CONFIG_unitsmall := -GNUM_CHANNELS=2 -GMAX_TAPS=8
 
 # Tests as name@config, each run with seed 1 unless a seed follows
 TESTS := \
+	slot_2000@ship erle@erle pulse_far_end@erle \
 	selftest@model \
 	filt_mem@unit filt_mem@unitsmall \
 	basic@mid random_traffic@mid random_traffic@mid:2 random_traffic@mid:3 \
 	reset_mid_traffic@mid reset_mid_traffic@mid:2 enable_disable@mid \
 	port_errors@mid port_errors@mid:2 strobe_errors@mid long_stall@mid long_stall@mid:2 \
-	small_wideband@small basic@ship mode_switch_all@ship frame_load_wb@ship \
-	slot_2000@ship erle@erle
+	clipped_near_silent_far@mid clear_while_frozen@mid \
+	small_wideband@small basic@ship mode_switch_all@ship frame_load_wb@ship
 
 .PHONY: all lint elab test mutants synth clean
 

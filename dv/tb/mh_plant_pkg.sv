@@ -16,6 +16,7 @@ package mh_plant_pkg;
   localparam int FarWhite = 0;
   localparam int FarSpeech = 1;
   localparam int FarSilence = 2;
+  localparam int FarPulse = 3;
 
   localparam int NearNone = 0;
   localparam int NearSpeech = 1;
@@ -24,6 +25,8 @@ package mh_plant_pkg;
   localparam real Pi = 3.14159265358979323846;
   localparam real FullScale = 32768.0;
   localparam real TailMs = 64.0;
+  localparam real PitchMs = 10.0;
+  localparam real PulseNoiseDb = 50.0;
 
   // Levels are dBFS with 0 dBFS at the RMS of a full-scale sine.
   function automatic real dbfs_to_rms(real dbfs);
@@ -163,6 +166,12 @@ package mh_plant_pkg;
       filter_gain = 1.0 / $sqrt(impulse_energy);
     endfunction
 
+    // Talk from the next sample on at the spurt level, without the onset ramp
+    function void start_now();
+      start_spurt();
+      envelope = spurt_gain;
+    endfunction
+
     function real next();
       real excitation;
       real stage;
@@ -212,6 +221,10 @@ package mh_plant_pkg;
     int position;
     real far_rms;
     real noise_rms;
+    int pitch_samples;
+    int pulse_phase;
+    real pulse_height;
+    real pulse_noise_rms;
     mh_plant_rng far_rng;
     mh_plant_rng noise_rng;
     mh_plant_talker far_talker;
@@ -224,6 +237,10 @@ package mh_plant_pkg;
       tail_taps = $rtoi(TailMs * fs / 1000.0);
       far_rms = dbfs_to_rms(cfg.far_dbfs);
       noise_rms = far_rms * (10.0 ** (-cfg.noise_db / 20.0));
+      pitch_samples = $rtoi(PitchMs * fs / 1000.0 + 0.5);
+      pulse_phase = 0;
+      pulse_height = far_rms * $sqrt(real'(pitch_samples));
+      pulse_noise_rms = far_rms * (10.0 ** (-PulseNoiseDb / 20.0));
       far_rng = new(seed, 1);
       noise_rng = new(seed, 2);
       far_talker = new(seed, 3, fs, far_rms);
@@ -279,6 +296,28 @@ package mh_plant_pkg;
       draw_path(seed, rng.range(0.0, channel_cfg.delay_ms));
     endfunction
 
+    // Single tap of the given gain after a pure delay
+    function void set_single_tap(real delay_ms, real gain);
+      delay_samples = $rtoi(delay_ms * fs / 1000.0 + 0.5);
+      if (delay_samples > tail_taps - 1) delay_samples = tail_taps - 1;
+      path.delete();
+      path.push_back(gain);
+    endfunction
+
+    function void set_far_kind(int kind);
+      channel_cfg.far_kind = kind;
+      pulse_phase = 0;
+    endfunction
+
+    // A clipped talker is rebuilt 10 dB above full scale and starts talking at once
+    function void set_near_kind(int kind);
+      channel_cfg.near_kind = kind;
+      if (kind == NearClipped) begin
+        near_talker = new(channel_seed, 4, fs, dbfs_to_rms(10.0));
+        near_talker.start_now();
+      end
+    endfunction
+
     // The argument name near is a C++ word, which Verilator mangles safely
     /* verilator lint_off SYMRSVDWORD */
     function void next(output shortint rin, output shortint sin, output real echo,
@@ -291,6 +330,11 @@ package mh_plant_pkg;
         FarWhite: far_sample = far_rms * far_rng.gauss();
         FarSpeech: far_sample = far_talker.next();
         FarSilence: far_sample = 0.0;
+        FarPulse: begin
+          far_sample = (pulse_phase == 0) ? pulse_height : 0.0;
+          far_sample += pulse_noise_rms * far_rng.gauss();
+          pulse_phase = (pulse_phase + 1 >= pitch_samples) ? 0 : pulse_phase + 1;
+        end
         default: far_sample = 0.0;
       endcase
       rin = sat16_round(far_sample);

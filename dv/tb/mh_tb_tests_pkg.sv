@@ -19,6 +19,10 @@ package mh_tb_tests_pkg;
   localparam longint LoadTarget = 36000;
   localparam longint LoadBudget = 34770;
   localparam real ErleTarget = 30.0;
+  localparam real ConvergedErle = 20.0;
+  localparam real PulseErleTarget = 20.0;
+  localparam real PulseGrowthDb = 6.0;
+  localparam real DominantTap = 0.5;
 
   function automatic int popcount(bit [31:0] value);
     int count;
@@ -58,6 +62,12 @@ package mh_tb_tests_pkg;
     virtual function void configure();
       rng = new(seed ^ 64'h5EED_0000_7E57_0000);
       env.set_period(longint'(plusarg_int("PERIOD", int'(env.period))));
+    endfunction
+
+    // Halve the default period for long runs on a few channels, unless +PERIOD is given. At the
+    // mid sizes the half period still holds the engine's worst case of six passes a frame.
+    function void half_period();
+      if (!$test$plusargs("PERIOD=")) env.set_period(env.period / 2);
     endfunction
 
     function void set_watchdog(longint frame_count);
@@ -274,6 +284,15 @@ package mh_tb_tests_pkg;
       cfg.near_dbfs = -100.0;
       plant = new(32'(seed) * 131 + 32'(channel) * 1009 + 17, cfg, env.max_taps);
       env.traffic.source[channel] = plant;
+    endfunction
+
+    function mh_plant_channel plant_of(int channel);
+      mh_tb_plant_source source;
+      if (!$cast(source, env.traffic.source[channel])) begin
+        env.log.fatal($sformatf("channel %0d has no plant", channel));
+        return null;
+      end
+      return source.plant;
     endfunction
 
 
@@ -1589,7 +1608,8 @@ package mh_tb_tests_pkg;
     virtual function void configure();
       super.configure();
       frames = plusarg_int("FRAMES", 2000);
-      set_watchdog(frames);
+      // Allow for the frames that the mode changes in T0-1 or T0 spend waiting
+      set_watchdog(frames + frames / 8);
     endfunction
 
     virtual task run();
@@ -1865,6 +1885,619 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  // ERLE windows with their energies, the largest |e| and clipped Sin samples
+  class mh_tb_echo_observer extends mh_tb_erle_observer;
+    real window_echo[MaxChannels];
+    real window_residual[MaxChannels];
+    int window_peak[MaxChannels];
+    real echo_sum[MaxChannels][$];
+    real residual_sum[MaxChannels][$];
+    int peak[MaxChannels][$];
+    longint clipped[MaxChannels];
+
+    function new(mh_tb_traffic traffic, mh_tb_log log);
+      super.new(traffic, log);
+      for (int c = 0; c < MaxChannels; c++) begin
+        window_echo[c] = 0.0;
+        window_residual[c] = 0.0;
+        window_peak[c] = 0;
+        clipped[c] = 0;
+      end
+    endfunction
+
+    virtual function void delivered(int stream, mh_tb_entry_t entry, bit [15:0] data,
+                                    longint cycle);
+      mh_tb_sample_t sample;
+      int channel;
+      int error;
+      int completed;
+      real residual;
+      if (stream != Sout) return;
+      channel   = int'(entry.user[5:1]);
+      completed = erle_db[channel].size();
+
+      // Take the plant sample before the ERLE observer consumes it
+      if (traffic.kept[channel].size() > 0) begin
+        sample   = traffic.kept[channel][0];
+        residual = real'(shortint'(data)) - sample.noise;
+        window_echo[channel] += sample.echo * sample.echo;
+        window_residual[channel] += residual * residual;
+      end
+      error = int'(shortint'(data));
+      if (error < 0) error = -error;
+      if (error > window_peak[channel]) window_peak[channel] = error;
+      if (entry.d == 16'sh7FFF || entry.d == 16'sh8000) clipped[channel]++;
+      super.delivered(stream, entry, data, cycle);
+
+      if (erle_db[channel].size() > completed) begin
+        echo_sum[channel].push_back(window_echo[channel]);
+        residual_sum[channel].push_back(window_residual[channel]);
+        peak[channel].push_back(window_peak[channel]);
+        window_echo[channel] = 0.0;
+        window_residual[channel] = 0.0;
+        window_peak[channel] = 0;
+      end
+    endfunction
+
+    function int windows(int channel);
+      return erle_db[channel].size();
+    endfunction
+
+    // Echo over residual energy of windows first .. last
+    function real erle_over(int channel, int first, int last);
+      real echo;
+      real residual;
+      echo = 0.0;
+      residual = 0.0;
+      if (first < 0) first = 0;
+      for (int w = first; w <= last && w < windows(channel); w++) begin
+        echo += echo_sum[channel][w];
+        residual += residual_sum[channel][w];
+      end
+      return db(echo, residual);
+    endfunction
+
+    function real lowest(int channel, int first, int last);
+      real result;
+      result = 999.0;
+      if (first < 0) first = 0;
+      for (int w = first; w <= last && w < windows(channel); w++) begin
+        if (erle_db[channel][w] < result) result = erle_db[channel][w];
+      end
+      return result;
+    endfunction
+
+    function int peak_over(int channel, int first, int last);
+      int result;
+      result = 0;
+      if (first < 0) first = 0;
+      for (int w = first; w <= last && w < windows(channel); w++) begin
+        if (peak[channel][w] > result) result = peak[channel][w];
+      end
+      return result;
+    endfunction
+  endclass
+
+  // Pulse-train far end on a single dominant tap, MU 0.5
+  class mh_tb_test_pulse_far_end extends mh_tb_test;
+    mh_tb_echo_observer echo;
+
+    function new();
+      super.new("pulse_far_end");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = plusarg_int("FRAMES", 4000);
+      set_watchdog(frames + 4);
+    endfunction
+
+    virtual task run();
+      bit [31:0] enable;
+      bit [31:0] wideband;
+      real level[4];
+      real delay[4];
+      mh_plant_channel plant;
+      int count;
+      int step;
+      real late_erle;
+      real late_lowest;
+      real settled_lowest;
+      string trace;
+      string mode_name;
+
+      if (!require_sizes(4, 1024, 64, 16)) return;
+      wait_reset_done();
+
+      // Channels 0 and 1 narrowband, 2 and 3 wideband
+      level = '{-20.0, -26.0, -22.0, -28.0};
+      delay = '{5.0, 23.0, 12.0, 38.0};
+      enable = 32'h0F;
+      wideband = 32'h0C;
+      for (int c = 0; c < 4; c++) begin
+        use_plant(c, FarPulse, level[c], 6.0, delay[c], wideband[c], 50.0);
+        plant = plant_of(c);
+        if (plant == null) return;
+        plant.set_single_tap(delay[c], DominantTap);
+        note($sformatf(
+             "channel %0d: pulses of %.0f every %0d samples, tap %.2f after %0d samples",
+             c,
+             plant.pulse_height,
+             plant.pitch_samples,
+             DominantTap,
+             plant.delay_samples
+             ));
+      end
+      env.traffic.keep_samples = 1'b1;
+      echo = new(env.traffic, env.log);
+      env.frame.observer = echo;
+      for (int c = 0; c < 4; c++) echo.window_length[c] = wideband[c] ? 160 : 80;
+
+      set_channels(enable, wideband, 0, 0);
+      write_check(`MH_REG_MU, 32'h0000_8000);
+      start_run();
+
+      // Report each 50 ms
+      for (int f = 1; f <= frames + 2; f++) begin
+        wait_frames(1);
+        if (f % 400 == 0) begin
+          note($sformatf("%0d ms of %0d", f / 8, frames / 8));
+          for (int c = 0; c < 4; c++) begin
+            count = echo.windows(c);
+            note($sformatf(
+                 "  channel %0d: ERLE %.1f dB, largest |e| %0d in the last 50 ms",
+                 c,
+                 echo.erle_over(
+                     c, count - 5, count - 1
+                 ),
+                 echo.peak_over(
+                     c, count - 5, count - 1
+                 )
+                 ));
+          end
+        end
+      end
+      check_quiet("end");
+
+      // Converged in the last 100 ms, never diverging after the first 50 ms
+      for (int c = 0; c < 4; c++) begin
+        count = echo.windows(c);
+        mode_name = wideband[c] ? "wideband" : "narrowband";
+        if (count < 20) begin
+          fail($sformatf("channel %0d has only %0d ERLE windows", c, count));
+          continue;
+        end
+        trace = "";
+        for (step = 0; step + 5 <= count; step += 5) begin
+          trace = {trace, $sformatf(" %.1f", echo.erle_over(c, step, step + 4))};
+        end
+        late_erle = echo.erle_over(c, count - 10, count - 1);
+        late_lowest = echo.lowest(c, count - 10, count - 1);
+        settled_lowest = echo.lowest(c, 5, count - 1);
+        note($sformatf("channel %0d (%s) ERLE per 50 ms, dB:%s", c, mode_name, trace));
+        note($sformatf(
+             "channel %0d: last 100 ms ERLE %.1f dB, lowest window %.1f dB; lowest window after 50 ms %.1f dB; largest |e| %0d, after 50 ms %0d",
+             c,
+             late_erle,
+             late_lowest,
+             settled_lowest,
+             echo.peak_over(
+                 c, 0, count - 1
+             ),
+             echo.peak_over(
+                 c, 5, count - 1
+             )
+             ));
+        check(late_lowest >= PulseErleTarget, $sformatf(
+              "channel %0d ERLE %.1f dB in a window of the last 100 ms, below %.0f dB",
+              c,
+              late_lowest,
+              PulseErleTarget
+              ));
+        check(settled_lowest >= -PulseGrowthDb, $sformatf(
+              "channel %0d residual %.1f dB above the echo in a window after 50 ms",
+              c,
+              -settled_lowest
+              ));
+      end
+    endtask
+  endclass
+
+  // Full-scale clipped Sin under far-end silence after a converged start
+  class mh_tb_test_clipped_near_silent_far extends mh_tb_test;
+    mh_tb_echo_observer echo;
+    int converge;
+
+    function new();
+      super.new("clipped_near_silent_far");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      converge = plusarg_int("CONVERGE", 4000);
+      frames   = plusarg_int("FRAMES", 200);
+      half_period();
+      set_watchdog(converge + frames + 8);
+    endfunction
+
+    virtual task run();
+      bit [31:0] enable;
+      bit [31:0] wideband;
+      bit [31:0] state;
+      bit [31:0] l1;
+      bit [31:0] held_l1[4];
+      bit dropped[4];
+      int drop_frame[4];
+      longint clipped_base[4];
+      int window_base[4];
+      real erl[4];
+      real delay[4];
+      mh_plant_channel plant;
+      int count;
+      int drop_limit;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+
+      // Channels 0 and 1 narrowband, 2 and 3 wideband
+      erl = '{6.0, 12.0, 10.0, 20.0};
+      delay = '{1.0, 2.0, 1.5, 3.0};
+      enable = 32'h0F;
+      wideband = 32'h0C;
+      for (int c = 0; c < 4; c++) begin
+        use_plant(c, FarWhite, -15.0, erl[c], delay[c], wideband[c], 50.0);
+      end
+      env.traffic.keep_samples = 1'b1;
+      echo = new(env.traffic, env.log);
+      env.frame.observer = echo;
+      for (int c = 0; c < 4; c++) echo.window_length[c] = wideband[c] ? 160 : 80;
+      set_channels(enable, wideband, 0, 0);
+      start_run();
+
+      // Converge on white noise
+      for (int f = 1; f <= converge; f++) begin
+        wait_frames(1);
+        if (f % 800 == 0) begin
+          note($sformatf("converging, %0d ms of %0d", f / 8, converge / 8));
+          for (int c = 0; c < 4; c++) begin
+            count = echo.windows(c);
+            note(
+                $sformatf(
+                "  channel %0d: ERLE %.1f dB in the last 10 ms", c, echo.lowest(c, count - 1, count)
+                ));
+          end
+        end
+      end
+      check_quiet("converged");
+      for (int c = 0; c < 4; c++) begin
+        count = echo.windows(c);
+        note($sformatf(
+             "channel %0d converged: lowest ERLE %.1f dB over the last 100 ms",
+             c,
+             echo.lowest(
+                 c, count - 10, count - 1
+             )
+             ));
+        check(echo.lowest(c, count - 10, count - 1) >= ConvergedErle, $sformatf(
+              "channel %0d did not converge before the silent stretch", c));
+      end
+
+      // Silence the far end and start clipped near-end speech
+      for (int c = 0; c < 4; c++) begin
+        plant = plant_of(c);
+        if (plant == null) return;
+        plant.set_far_kind(FarSilence);
+        plant.set_near_kind(NearClipped);
+        clipped_base[c] = echo.clipped[c];
+        window_base[c] = echo.windows(c);
+        dropped[c] = 1'b0;
+        drop_frame[c] = 0;
+        held_l1[c] = 0;
+      end
+      note($sformatf("far end silent and near end clipped for %0d frames", frames));
+
+      // Wait for FAR_ACTIVE to drop and keep CH_L1 from then on
+      for (int f = 1; f <= frames; f++) begin
+        wait_frames(1);
+        for (int c = 0; c < 4; c++) begin
+          if (dropped[c]) continue;
+          read(channel_reg(c, `MH_REG_CH_STATE), state);
+          if (!state[`MH_STATE_FAR_ACTIVE]) begin
+            read(channel_reg(c, `MH_REG_CH_L1), l1);
+            dropped[c] = 1'b1;
+            drop_frame[c] = f;
+            held_l1[c] = l1;
+            note($sformatf(
+                 "channel %0d: FAR_ACTIVE dropped in frame %0d of the stretch, CH_L1 %s",
+                 c,
+                 f,
+                 mh_tb_hex(
+                     l1
+                 )
+                 ));
+          end
+        end
+        if (f % 50 == 0) note($sformatf("frame %0d of %0d of the stretch", f, frames));
+      end
+      check_quiet("end of the stretch");
+
+      // The first silent sample is drawn in frame 1 of the stretch, processed in frame 2 and seen
+      // in a snapshot one frame later, and the history is all silence L samples on
+      drop_limit = env.max_taps / 2 + 2;
+      for (int c = 0; c < 4; c++) begin
+        check(dropped[c], $sformatf("channel %0d: FAR_ACTIVE never dropped", c));
+        check(drop_frame[c] <= drop_limit, $sformatf(
+              "channel %0d: FAR_ACTIVE dropped in frame %0d, expected by frame %0d",
+              c,
+              drop_frame[c],
+              drop_limit
+              ));
+        read(channel_reg(c, `MH_REG_CH_STATE), state);
+        check(!state[`MH_STATE_FAR_ACTIVE], $sformatf(
+              "channel %0d: FAR_ACTIVE set at the end of the stretch", c));
+        check(state[`MH_STATE_MODE_LSB+:`MH_MODE_W] == `MH_MODE_HOLD, $sformatf(
+              "channel %0d: MODE %0d at the end of the stretch, expected HOLD",
+              c,
+              state[`MH_STATE_MODE_LSB+:`MH_MODE_W]
+              ));
+        read(channel_reg(c, `MH_REG_CH_L1), l1);
+        check(held_l1[c] != 0, $sformatf("channel %0d: CH_L1 zero when the far end stopped", c));
+        check(l1 == held_l1[c], $sformatf(
+              "channel %0d: CH_L1 %s after the stretch, %s when the far end went inactive",
+              c,
+              mh_tb_hex(
+                  l1
+              ),
+              mh_tb_hex(
+                  held_l1[c]
+              )
+              ));
+        count = echo.windows(c);
+        note($sformatf(
+             "channel %0d: %0d clipped Sin samples, largest |Sout| %0d, CH_STATE %s, CH_L1 %s",
+             c,
+             echo.clipped[c] - clipped_base[c],
+             echo.peak_over(
+                 c, window_base[c], count - 1
+             ),
+             mh_tb_hex(
+                 state
+             ),
+             mh_tb_hex(
+                 l1
+             )
+             ));
+        check(echo.clipped[c] > clipped_base[c], $sformatf(
+              "channel %0d: no full-scale Sin sample in the stretch", c));
+      end
+    endtask
+  endclass
+
+  // Clear commanded while frozen or bypassed, performed on release
+  class mh_tb_test_clear_while_frozen extends mh_tb_test;
+    localparam bit [31:0] Targets = 32'h03;
+    localparam int Control = 2;
+
+    mh_tb_echo_observer echo;
+    int converge;
+    int hold;
+    bit [31:0] wideband;
+
+    function new();
+      super.new("clear_while_frozen");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      converge = plusarg_int("CONVERGE", 1200);
+      hold = plusarg_int("HOLD", 160);
+      frames = 3 * converge + 6 * hold + 20;
+      half_period();
+      set_watchdog(frames);
+    endfunction
+
+    task run_frames(int count, string label);
+      for (int f = 1; f <= count; f++) begin
+        wait_frames(1);
+        if (f % 800 == 0) note($sformatf("%s, %0d ms of %0d", label, f / 8, count / 8));
+      end
+    endtask
+
+    function bit [1:0] mode_of(bit [31:0] state);
+      return state[`MH_STATE_MODE_LSB+:`MH_MODE_W];
+    endfunction
+
+    // CH_STATE fields and CH_L1 of one channel
+    task expect_channel(int channel, bit [1:0] mode, bit clear_pending, bit disabled, string label,
+                        output bit [31:0] l1);
+      bit [31:0] state;
+      read(channel_reg(channel, `MH_REG_CH_STATE), state);
+      read(channel_reg(channel, `MH_REG_CH_L1), l1);
+      check(mode_of(state
+            ) == mode && state[`MH_STATE_CLEAR_PENDING] == clear_pending &&
+                state[`MH_STATE_DISABLED] == disabled,
+            $sformatf(
+            "%s: channel %0d CH_STATE %s, expected MODE %0d CLEAR_PENDING %0d DISABLED %0d",
+            label,
+            channel,
+            mh_tb_hex(
+                state
+            ),
+            mode,
+            clear_pending,
+            disabled
+            ));
+    endtask
+
+    // Held channels keep CH_L1 from the first held pass to the last
+    task hold_stretch(bit bypass, string label);
+      bit [31:0] first_l1[2];
+      bit [31:0] l1;
+      bit [31:0] control_l1;
+
+      write(bypass ? `MH_REG_CH_BYPASS : `MH_REG_CH_FREEZE, Targets);
+      wait_frames(2);
+      for (int c = 0; c < 2; c++) begin
+        expect_channel(c, `MH_MODE_HOLD, 1'b0, bypass, {label, ", first held pass"}, first_l1[c]);
+        check(first_l1[c] != 0, $sformatf("%s: channel %0d CH_L1 zero while held", label, c));
+      end
+      expect_channel(Control, `MH_MODE_ADAPT, 1'b0, 1'b0, label, control_l1);
+      run_frames(hold, label);
+      for (int c = 0; c < 2; c++) begin
+        expect_channel(c, `MH_MODE_HOLD, 1'b0, bypass, {label, ", last held pass"}, l1);
+        check(l1 == first_l1[c], $sformatf(
+              "%s: channel %0d CH_L1 %s after %0d held frames, %s at the start",
+              label,
+              c,
+              mh_tb_hex(
+                  l1
+              ),
+              hold,
+              mh_tb_hex(
+                  first_l1[c]
+              )
+              ));
+        note($sformatf("%s: channel %0d CH_L1 %s held for %0d frames", label, c, mh_tb_hex(l1), hold
+             ));
+      end
+    endtask
+
+    // A pending clear uses zero coefficients and writes nothing while held
+    task clear_stretch(bit bypass, bit with_hold, string label);
+      bit [31:0] l1;
+      if (with_hold) write(bypass ? `MH_REG_CH_BYPASS : `MH_REG_CH_FREEZE, Targets);
+      write(`MH_REG_CH_CLEAR, Targets);
+      expect_reg(`MH_REG_CH_CLEAR, Targets, {label, ": CH_CLEAR before the strobe"});
+      wait_frames(2);
+      expect_reg(`MH_REG_CH_CLEAR, 0, {label, ": CH_CLEAR after the strobe"});
+      for (int repeat_index = 0; repeat_index < 2; repeat_index++) begin
+        for (int c = 0; c < 2; c++) begin
+          expect_channel(c, `MH_MODE_HOLD_ZERO, 1'b1, bypass, label, l1);
+          check(l1 == 0, $sformatf(
+                "%s: channel %0d CH_L1 %s with zero coefficients", label, c, mh_tb_hex(l1)));
+        end
+        expect_channel(Control, `MH_MODE_ADAPT, 1'b0, 1'b0, label, l1);
+        if (repeat_index == 0) run_frames(hold, label);
+      end
+      note($sformatf("%s: CLEAR_PENDING held for %0d frames", label, hold));
+    endtask
+
+    // The first pass after the release clears, so a narrowband snapshot shows it
+    task release_and_reconverge(bit bypass, string label);
+      bit [31:0] l1;
+      bit [31:0] state;
+      int start[2];
+      int count;
+      real erle_before;
+      string trace;
+
+      for (int c = 0; c < 2; c++) start[c] = echo.windows(c);
+      write(bypass ? `MH_REG_CH_BYPASS : `MH_REG_CH_FREEZE, 0);
+      wait_frames(2);
+      expect_channel(0, `MH_MODE_CLEAR, 1'b0, 1'b0, {label, ", first pass after release"}, l1);
+      check(l1 == 0, $sformatf("%s: channel 0 CH_L1 %s after the clear", label, mh_tb_hex(l1)));
+      read(channel_reg(1, `MH_REG_CH_STATE), state);
+      check(!state[`MH_STATE_CLEAR_PENDING] && mode_of(state) == `MH_MODE_ADAPT, $sformatf(
+            "%s: wideband channel 1 CH_STATE %s after the release, expected ADAPT with no clear pending",
+            label,
+            mh_tb_hex(
+                state
+            )
+            ));
+      run_frames(converge, {label, ", reconverging"});
+      check_quiet(label);
+      for (int c = 0; c < 2; c++) begin
+        count = echo.windows(c);
+        trace = "";
+        for (int w = start[c]; w < count && w < start[c] + 10; w++) begin
+          trace = {trace, $sformatf(" %.1f", echo.erle_db[c][w])};
+        end
+        note($sformatf("%s: channel %0d ERLE per 10 ms from the release, dB:%s", label, c, trace));
+        erle_before = echo.erle_over(c, start[c] - 1, start[c] - 1);
+        note($sformatf(
+             "%s: channel %0d ERLE %.1f dB in the 10 ms before the release, %.1f dB in the 10 ms after, %.1f dB in the last 100 ms (lowest window %.1f dB)",
+             label,
+             c,
+             erle_before,
+             echo.erle_over(
+                 c, start[c] + 1, start[c] + 1
+             ),
+             echo.erle_over(
+                 c, count - 10, count - 1
+             ),
+             echo.lowest(
+                 c, count - 10, count - 1
+             )
+             ));
+        check(echo.lowest(c, count - 10, count - 1) >= ConvergedErle, $sformatf(
+              "%s: channel %0d did not reconverge, lowest ERLE %.1f dB in the last 100 ms",
+              label,
+              c,
+              echo.lowest(
+                  c, count - 10, count - 1
+              )
+              ));
+      end
+    endtask
+
+    virtual task run();
+      bit [31:0] enable;
+      int count;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+
+      // Channel 0 narrowband and 1 wideband under test, channel 2 keeps adapting
+      enable   = 32'h07;
+      wideband = 32'h02;
+      use_plant(0, FarWhite, -15.0, 8.0, 1.0, 1'b0, 50.0);
+      use_plant(1, FarWhite, -18.0, 12.0, 2.0, 1'b1, 50.0);
+      use_plant(Control, FarWhite, -15.0, 10.0, 1.5, 1'b0, 50.0);
+      env.traffic.keep_samples = 1'b1;
+      echo = new(env.traffic, env.log);
+      env.frame.observer = echo;
+      for (int c = 0; c < 3; c++) echo.window_length[c] = wideband[c] ? 160 : 80;
+      set_channels(enable, wideband, 0, 0);
+      start_run();
+
+      run_frames(converge, "converging");
+      check_quiet("converged");
+      for (int c = 0; c < 3; c++) begin
+        count = echo.windows(c);
+        note($sformatf(
+             "channel %0d converged: ERLE %.1f dB over the last 100 ms",
+             c,
+             echo.erle_over(
+                 c, count - 10, count - 1
+             )
+             ));
+      end
+
+      note("freeze, then a clear while frozen");
+      hold_stretch(1'b0, "frozen");
+      clear_stretch(1'b0, 1'b0, "frozen with a clear");
+      release_and_reconverge(1'b0, "freeze released");
+
+      note("bypass and a clear at the same strobe");
+      clear_stretch(1'b1, 1'b1, "bypassed with a clear");
+      release_and_reconverge(1'b1, "bypass released");
+
+      note("bypass alone");
+      hold_stretch(1'b1, "bypassed");
+      write(`MH_REG_CH_BYPASS, 0);
+      run_frames(hold, "bypass released without a clear");
+      check_quiet("end");
+      count = echo.windows(Control);
+      note($sformatf(
+           "control channel %0d: ERLE %.1f dB over the last 100 ms",
+           Control,
+           echo.erle_over(
+               Control, count - 10, count - 1
+           )
+           ));
+    endtask
+  endclass
+
   function automatic mh_tb_test mh_tb_create_test(string name);
     case (name)
       "basic": begin
@@ -1924,6 +2557,21 @@ package mh_tb_tests_pkg;
       end
       "erle": begin
         mh_tb_test_erle test;
+        test = new();
+        return test;
+      end
+      "pulse_far_end": begin
+        mh_tb_test_pulse_far_end test;
+        test = new();
+        return test;
+      end
+      "clipped_near_silent_far": begin
+        mh_tb_test_clipped_near_silent_far test;
+        test = new();
+        return test;
+      end
+      "clear_while_frozen": begin
+        mh_tb_test_clear_while_frozen test;
         test = new();
         return test;
       end
