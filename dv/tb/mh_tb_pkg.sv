@@ -424,7 +424,7 @@ package mh_tb_pkg;
     bit [31:0] snap_power[MaxChannels];
     bit [31:0] snap_l1[MaxChannels];
 
-    // Recent values of registers whose update latency the specification leaves open
+    // Values before recent changes, so a read near an event may return either one
     mh_tb_change_t history[$];
     mh_tb_level_change_t irq_history[$];
     longint last_change;
@@ -603,7 +603,7 @@ package mh_tb_pkg;
       return 0;
     endfunction
 
-    // Registers updated by port events after a latency the specification leaves open
+    // Registers that port events update a few cycles late
     function bit lagging(bit [11:0] addr);
       bit [11:0] word;
       bit [11:0] offset;

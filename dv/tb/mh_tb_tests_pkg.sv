@@ -688,10 +688,11 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
-  // Reset in mid-frame with traffic on every port, then a transfer in the first cycle
+  // Reset in a pass, during an output stall and before a strobe, then a transfer in the first cycle
   class mh_tb_test_reset_mid_traffic extends mh_tb_test;
     bit [31:0] enable;
     bit [31:0] wideband;
+    longint load;
 
     function new();
       super.new("reset_mid_traffic");
@@ -700,7 +701,7 @@ package mh_tb_tests_pkg;
     virtual function void configure();
       super.configure();
       frames = plusarg_int("FRAMES", 3);
-      set_watchdog(3 * frames + 6);
+      set_watchdog(4 * frames + 12);
     endfunction
 
     task program_channels();
@@ -721,18 +722,76 @@ package mh_tb_tests_pkg;
       end
     endtask
 
-    task reset_in_traffic(bit write_first);
+    function string case_name(int kind);
+      case (kind)
+        0: return "during a pass";
+        1: return "during an output stall";
+        default: return "in the cycle before a strobe";
+      endcase
+    endfunction
+
+    // Slot of a random valid entry of the read half, so a beat is loaded there
+    function int stalled_entry();
+      int entries[$];
+      for (int k = 0; k < 2 * env.num_channels; k++) begin
+        if (env.frame.read_half[Sout][k].valid && env.frame.read_half[Rout][k].valid)
+          entries.push_back(k);
+      end
+      if (entries.size() == 0) return -1;
+      return entries[rng.below(entries.size())];
+    endfunction
+
+    task reset_in_traffic(int kind, bit write_first);
+      longint t0;
       longint start;
       longint length;
       longint released;
+      longint stall_from;
+      longint slot;
+      int entry;
+      bit hit;
+      string detail;
       mh_tb_apb_op first;
       mh_tb_apb_op second;
       bit [31:0] value;
 
+      // Take the pass length from the last frame, which had the same channel mix
+      read(`MH_REG_FRAME_LOAD, value);
+      load = longint'(value[15:0]);
+      if (load < 8 || load > env.period / 2) begin
+        fail($sformatf("FRAME_LOAD %0d gives no pass window for the reset", load));
+        load = 8;
+      end
       wait_frames(1);
-      start = env.frame.t0 + longint'(rng.range(int'(env.period / 4), int'(env.period / 2)));
+      t0 = env.frame.t0;
       length = write_first ? rng.range(3, 6) : rng.range(12, 30);
+
+      // Choose the first reset cycle
+      case (kind)
+        0: begin
+          start = t0 + rng.range(2, int'(load) - 1);
+          stall_from = start - 30;
+        end
+        1: begin
+          entry = stalled_entry();
+          if (entry < 0) begin
+            fail("no valid output entry to stall");
+            return;
+          end
+          slot = env.frame.slot_cycle(entry);
+          stall_from = slot - rng.range(1, 8);
+          start = slot + rng.range(1, env.slot_pitch - 2);
+        end
+        default: begin
+          start = env.next_t0() - 1;
+          stall_from = start - 30;
+        end
+      endcase
       released = start + length;
+
+      // Stall the outputs into the reset before anything waits
+      env.sink[Sout].add_stall(stall_from, released);
+      env.sink[Rout].add_stall(stall_from, released);
 
       // Register traffic up to the reset
       while (env.now < start - 40) begin
@@ -741,13 +800,11 @@ package mh_tb_tests_pkg;
       end
       wait_apb_idle();
 
-      // Stall the outputs into the reset and keep a beat waiting on each input
-      env.sink[Sout].add_stall(start - 30, released);
-      env.sink[Rout].add_stall(start - 30, released);
+      // Keep a beat waiting on each input
       env.add_beat(Rin, start + 1, 0, 0, 16'(rng.next()));
       env.add_beat(Sin, start + 1, 0, 0, 16'(rng.next()));
 
-      // An APB transfer stuck in its access phase through the reset
+      // Hold an APB transfer in its access phase through the reset
       if (write_first) begin
         first  = env.queue_apb(1'b1, `MH_REG_MU, 32'h0000_5A5A, start + 1);
         second = env.queue_apb(1'b0, `MH_REG_MU, 0, -1);
@@ -755,9 +812,22 @@ package mh_tb_tests_pkg;
         first  = env.queue_apb(1'b0, `MH_REG_MU, 0, start + 1);
         second = env.queue_apb(1'b1, `MH_REG_DELTA, 32'h0000_1234, -1);
       end
-
       env.apply_reset(start, length);
-      note($sformatf("reset from cycle %0d for %0d cycles", start, length));
+
+      // Confirm the case from the models in the last cycle before the reset
+      wait_until(start);
+      case (kind)
+        0: hit = start >= t0 + 2 && start < t0 + load;
+        1: hit = env.frame.out_valid[Sout] && env.frame.out_valid[Rout] &&
+            !env.sink[Sout].ready && !env.sink[Rout].ready && start > slot;
+        default: hit = env.last_strobe_pulse == start;
+      endcase
+      if (kind == 1) detail = $sformatf(", entry %0d held since its slot T0+%0d", entry, slot - t0);
+      else if (kind == 2) detail = $sformatf(", the next T0 is T0+%0d", start + 1 - t0);
+      else detail = "";
+      note($sformatf("reset %s at T0+%0d (cycle %0d, FRAME_LOAD %0d) for %0d cycles%s",
+                     case_name(kind), start - t0, start, load, length, detail));
+      check(hit, $sformatf("reset at cycle %0d missed its case (%s)", start, case_name(kind)));
       wait_until(released + 1);
 
       // First cycle after reset
@@ -798,6 +868,9 @@ package mh_tb_tests_pkg;
     endtask
 
     virtual task run();
+      int kind;
+      bit write_first;
+
       wait_reset_done();
       enable   = 32'h0000_00F7 & channel_mask();
       wideband = 32'h0000_0036 & channel_mask();
@@ -807,13 +880,15 @@ package mh_tb_tests_pkg;
       start_run();
       traffic_frames(frames);
 
-      note("reset with a write in the first cycle after it");
-      reset_in_traffic(1'b1);
-      traffic_frames(frames);
-
-      note("reset with a read in the first cycle after it");
-      reset_in_traffic(1'b0);
-      traffic_frames(frames);
+      // Every case once, in an order and with transfers that follow the seed
+      for (int i = 0; i < 3; i++) begin
+        kind = int'((seed + longint'(i)) % 3);
+        write_first = ((seed + longint'(i)) % 2) == 0;
+        if (write_first) note({"reset ", case_name(kind), ", with a write just after it"});
+        else note({"reset ", case_name(kind), ", with a read just after it"});
+        reset_in_traffic(kind, write_first);
+        traffic_frames(frames);
+      end
       expect_reg(`MH_REG_FRAME_COUNT, 32'(frames), "FRAME_COUNT since the last reset");
     endtask
   endclass
@@ -1009,11 +1084,13 @@ package mh_tb_tests_pkg;
   class mh_tb_last_beat_observer extends mh_tb_observer;
     bit [15:0] data[2][MaxEntries];
     longint cycle_seen[2][MaxEntries];
+    mh_tb_entry_t entry_seen[2][MaxEntries];
 
     virtual function void delivered(int stream, mh_tb_entry_t entry, bit [15:0] data,
                                     longint cycle);
       this.data[stream][entry.user]  = data;
       cycle_seen[stream][entry.user] = cycle;
+      entry_seen[stream][entry.user] = entry;
     endfunction
   endclass
 
@@ -1230,6 +1307,184 @@ package mh_tb_tests_pkg;
       read(`MH_REG_PROTOCOL_COUNT, value);
       protocol = value;
       check(protocol == 4, $sformatf("PROTOCOL_COUNT %0d at the end, expected 4", protocol));
+    endtask
+  endclass
+
+  // Beats in the cycle before an accepted strobe and in its T0
+  class mh_tb_test_strobe_edge_beats extends mh_tb_test;
+    localparam int Wide = 3;
+    localparam int Narrow = 4;
+    localparam int Edge = 3;
+    mh_tb_last_beat_observer beats;
+    longint edge_t0;
+    bit [15:0] rin_old;
+    bit [15:0] sin_old;
+    bit [15:0] rin_new;
+    bit [15:0] sin_first;
+    bit [15:0] sin_second;
+    bit [15:0] rin_narrow;
+    bit [15:0] overrun_before[2];
+
+    function new();
+      super.new("strobe_edge_beats");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = 6;
+      set_watchdog(frames);
+    endfunction
+
+    function bit [15:0] sample();
+      return 16'(rng.range(-8000, 8000));
+    endfunction
+
+    // Feed the hand-driven entries, skipping those already placed
+    function void feed(longint first, bit skip_wide0_rin, bit skip_wide0_sin, bit skip_narrow_rin,
+                       bit skip_narrow_sin);
+      if (!skip_wide0_rin) env.add_beat(Rin, first, Wide, 0, sample());
+      if (!skip_wide0_sin) env.add_beat(Sin, first + 4, Wide, 0, sample());
+      env.add_beat(Rin, first + 8, Wide, 1, sample());
+      env.add_beat(Sin, first + 12, Wide, 1, sample());
+      if (!skip_narrow_rin) env.add_beat(Rin, first + 16, Narrow, 0, sample());
+      if (!skip_narrow_sin) env.add_beat(Sin, first + 20, Narrow, 0, sample());
+    endfunction
+
+    function longint middle(longint t0);
+      return t0 + env.period / 2;
+    endfunction
+
+    // Split pair on Rin of (Wide, 0) and an overrun pair on Sin of (Narrow, 0) from T0 on
+    task edge_beats();
+      longint t0;
+      t0 = env.next_t0();
+      edge_t0 = t0;
+      rin_old = sample();
+      sin_old = sample();
+      rin_new = sample();
+      sin_first = sample();
+      sin_second = sample();
+      rin_narrow = sample();
+      overrun_before[0] = env.regs.overrun_count[Wide];
+      overrun_before[1] = env.regs.overrun_count[Narrow];
+
+      // Old capture half
+      feed(middle(env.frame.t0), 1'b1, 1'b1, 1'b0, 1'b0);
+      env.add_beat(Rin, t0 - 1, Wide, 0, rin_old);
+      env.add_beat(Sin, t0 - 1, Wide, 0, sin_old);
+
+      // New capture half
+      env.add_beat(Rin, t0, Wide, 0, rin_new);
+      env.add_beat(Sin, t0, Narrow, 0, sin_first);
+      env.add_beat(Sin, t0 + 1, Narrow, 0, sin_second);
+      feed(middle(t0), 1'b1, 1'b0, 1'b1, 1'b1);
+      env.add_beat(Rin, middle(t0) + 16, Narrow, 0, rin_narrow);
+      note($sformatf("beats in T0-1 and T0 of the strobe at cycle %0d", t0));
+
+      check_quiet("before the edge strobe");
+
+      // Confirm the cycles of acceptance
+      wait_until(t0);
+      check(env.accept_cycle[Rin] == t0 - 1 && env.accept_cycle[Sin] == t0 - 1, $sformatf(
+            "beats for T0-1 accepted in cycles %0d and %0d, expected %0d",
+            env.accept_cycle[Rin],
+            env.accept_cycle[Sin],
+            t0 - 1
+            ));
+      wait_until(t0 + 1);
+      check(env.frame.t0 == t0, $sformatf("the strobe at cycle %0d was not accepted", t0));
+      check(env.accept_cycle[Rin] == t0 && env.accept_cycle[Sin] == t0, $sformatf(
+            "beats for T0 accepted in cycles %0d and %0d, expected %0d",
+            env.accept_cycle[Rin],
+            env.accept_cycle[Sin],
+            t0
+            ));
+      wait_until(t0 + 2);
+      check(env.accept_cycle[Sin] == t0 + 1, $sformatf(
+            "duplicate Sin beat accepted in cycle %0d, expected %0d", env.accept_cycle[Sin], t0 + 1
+            ));
+    endtask
+
+    // Compare a delivered beat and the model's inputs of its sample
+    function void expect_beat(int stream, int entry, longint after, bit [15:0] value, bit use_sin,
+                              string what);
+      bit [15:0] seen;
+      seen = use_sin ? 16'(beats.entry_seen[stream][entry].d) : beats.data[stream][entry];
+      check(beats.cycle_seen[stream][entry] > after && seen == value, $sformatf(
+            "%s: %s entry %0d carried %h in cycle %0d, expected %h after cycle %0d",
+            what,
+            (stream == Sout) ? "Sout" : "Rout",
+            entry,
+            seen,
+            beats.cycle_seen[stream][entry],
+            value,
+            after
+            ));
+    endfunction
+
+    virtual task run();
+      bit [31:0] enable;
+      bit [31:0] wideband;
+      bit in_frame;
+
+      wait_reset_done();
+      if (env.num_channels < 8) begin
+        env.log.fatal("test needs NUM_CHANNELS of 8 or more");
+        return;
+      end
+      beats = new();
+      env.frame.observer = beats;
+      enable = 32'h1F;
+      wideband = 32'h1 << Wide;
+      set_channels(enable, wideband, 0, 0);
+      write(`MH_REG_IRQ_ENABLE, IrqAll);
+
+      // Random traffic on the other channels, hand-placed beats on these two
+      env.traffic.send_enable = enable & ~(32'h1 << Wide) & ~(32'h1 << Narrow);
+      env.traffic.send_wideband = 0;
+      start_run();
+      feed(env.now + 40, 1'b0, 1'b0, 1'b0, 1'b0);
+
+      in_frame = 1'b0;
+      for (int f = 1; f <= frames; f++) begin
+        if (!in_frame) wait_frames(1);
+        in_frame = 1'b0;
+        note($sformatf("frame %0d of %0d", f, frames));
+        if (f == Edge) begin
+          edge_beats();
+          in_frame = 1'b1;
+          continue;
+        end
+        if (f != Edge + 1) feed(middle(env.frame.t0), 1'b0, 1'b0, 1'b0, 1'b0);
+        check_quiet($sformatf("frame %0d", f));
+
+        // Check the halves the edge beats went to
+        if (f == Edge + 1) begin
+          expect_reg(channel_reg(Wide, `MH_REG_CH_OVERRUN_COUNT), 32'(overrun_before[0]),
+                     "CH_OVERRUN_COUNT after a pair split by the strobe");
+          expect_reg(channel_reg(Narrow, `MH_REG_CH_OVERRUN_COUNT), 32'(overrun_before[1]) + 1,
+                     "CH_OVERRUN_COUNT after a pair from T0 on");
+          expect_field(`MH_REG_OVERRUN_FLAGS, (32'h1 << Wide) | (32'h1 << Narrow),
+                       32'h1 << Narrow, "OVERRUN_FLAGS after the edge strobe");
+        end
+        if (f == Edge + 2) begin
+          expect_beat(Rout, 2 * Wide, edge_t0 + env.period, rin_old, 1'b0, "beat in T0-1");
+          expect_beat(Sout, 2 * Wide, edge_t0 + env.period, sin_old, 1'b1, "beat in T0-1");
+        end
+        if (f == Edge + 3) begin
+          expect_beat(Rout, 2 * Wide, edge_t0 + 2 * env.period, rin_new, 1'b0, "beat in T0");
+          expect_beat(Rout, 2 * Narrow, edge_t0 + 2 * env.period, rin_narrow, 1'b0,
+                      "Rin after the T0 pair");
+          expect_beat(Sout, 2 * Narrow, edge_t0 + 2 * env.period, sin_second, 1'b1,
+                      "later beat of the T0 pair");
+        end
+      end
+
+      // The hand-placed entries were never missing
+      check(env.regs.underrun_count[Wide] == 0 && env.regs.underrun_count[Narrow] == 0,
+            "a hand-placed entry was missing");
+      expect_reg(channel_reg(Wide, `MH_REG_CH_UNDERRUN_COUNT), 0, "CH_UNDERRUN_COUNT");
+      expect_reg(channel_reg(Narrow, `MH_REG_CH_UNDERRUN_COUNT), 0, "CH_UNDERRUN_COUNT");
     endtask
   endclass
 
@@ -2527,6 +2782,11 @@ package mh_tb_tests_pkg;
       end
       "port_errors": begin
         mh_tb_test_port_errors test;
+        test = new();
+        return test;
+      end
+      "strobe_edge_beats": begin
+        mh_tb_test_strobe_edge_beats test;
         test = new();
         return test;
       end
