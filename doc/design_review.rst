@@ -56,8 +56,8 @@ First review
      - A clear only sets clear-pending. It is performed by the first pass that
        is neither disabled nor frozen. Precedence is disable, freeze, clear,
        adapt.
-     - Tap-write invariant checker in every top-level run, ``random_traffic``
-       (commanded clear with freeze and bypass)
+     - ``clear_while_frozen``, and the tap-write invariant checker in every
+       top-level run. The tone-disable half is not built yet.
    * - R6
      - Background level measured while residual echo is present reads about
        14 dB high, so comfort noise is too loud.
@@ -83,7 +83,7 @@ First review
      - Minor
      - Adaptation freezes while the far end is inactive. The detector rules
        follow with the detector.
-     - Far-end floor in ``basic``. Detector part not built yet.
+     - ``clipped_near_silent_far``. The detector part is not built yet.
    * - R10
      - At an ERL of 20 dB the conventional ERLE is capped near 30 dB by the
        near-end noise.

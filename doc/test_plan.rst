@@ -21,7 +21,7 @@ Stimulus
 --------
 
 The plant stands in for the analog side. Each channel has a far-end source
-(white noise, a speech-like source or silence), a hybrid modelled as a sparse
+(white noise, a speech-like source, a pulse train or silence), a hybrid modelled as a sparse
 echo path with a pure delay of up to 40 ms and a short dispersive tail scaled to
 an ERL of 6 to 20 dB, a near-end talker (speech-like or full-scale clipped) and
 near-end noise at a set level below the far end. The APB master writes at random
@@ -100,8 +100,13 @@ Tests
        duplicate and illegal beats, commanded clears
    * - ``reset_mid_traffic``
      - mid
-     - Reset in mid-frame, quiet ports during reset, an access on every port in
-       the first cycle after it
+     - Reset during a pass, during a stalled output beat and in the strobe
+       cycle, quiet ports during reset, an access on every port in the first
+       cycle after it
+   * - ``strobe_edge_beats``
+     - mid
+     - Beats in the cycle before T0 and in T0 of an accepted strobe, and a
+       duplicate that straddles the swap
    * - ``enable_disable``
      - mid
      - Late enable, disable and wideband to narrowband in mid-traffic
@@ -130,6 +135,17 @@ Tests
      - erle
      - ERLE after 1 s against the 30 dB target, and sample dumps for the
        floating-point IPNLMS, which must agree within 1 dB in every 10 ms window
+   * - ``pulse_far_end``
+     - erle
+     - Convergence on a pulse-train far end, which diverges under E(n)/L
+       normalization
+   * - ``clipped_near_silent_far``
+     - mid
+     - Full-scale clipped Sin under far-end silence: frozen, no coefficient
+       written, Sout = Sin - y
+   * - ``clear_while_frozen``
+     - mid
+     - A commanded clear while frozen and while bypassed is held until release
 
 Assertions
 ----------
