@@ -20,6 +20,10 @@ UNIT_CHECKERS := dv/checkers/mh_filt_sva.sv dv/checkers/mh_mem_sva.sv
 SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O2 -MAKEFLAGS OPT_FAST=-O2
 RUN_FLAGS := +verilator+rand+reset+2
+COV_FLAGS :=
+COV_VLT = $(filter %.vlt,$(COV_FLAGS))
+COV_BUILD := $(BUILD)/cov
+COV_TARGET := 90
 
 # Parameter sets of the top-level testbench
 CONFIG_ship :=
@@ -41,7 +45,7 @@ TESTS := \
 	clipped_near_silent_far@mid clear_while_frozen@mid \
 	small_wideband@small basic@ship mode_switch_all@ship frame_load_wb@ship
 
-.PHONY: all lint elab test mutants synth clean
+.PHONY: all lint elab test coverage mutants synth clean
 
 all: lint elab test
 
@@ -68,32 +72,34 @@ $(BUILD)/rtl.f: $(RTL_F)
 	@mkdir -p $(BUILD)
 	@sed 's|rtl/|$(RTL_DIR)/|' $(RTL_F) > $@
 
-$(BUILD)/sim_%/sim: $(BUILD)/rtl.f $(RTL_SRC) $(TB_SRC) $(CHECKERS)
+$(BUILD)/sim_%/sim: $(BUILD)/rtl.f $(RTL_SRC) $(TB_SRC) $(CHECKERS) $(COV_VLT)
 	@echo "build: testbench $*"
 	@mkdir -p $(BUILD)
-	@$(VERILATOR) $(SIM_FLAGS) --top-module mh_lec_tb -f $(BUILD)/rtl.f $(TB_SRC) $(CHECKERS) \
+	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --top-module mh_lec_tb -f $(BUILD)/rtl.f $(TB_SRC) $(CHECKERS) \
 		$(CONFIG_$*) --Mdir $(BUILD)/sim_$* -o sim > $(BUILD)/sim_$*.build.log 2>&1 \
 		|| { tail -30 $(BUILD)/sim_$*.build.log; exit 1; }
 
-$(BUILD)/unit_%/sim: $(UNIT_RTL) dv/unit/mh_filt_mem_tb.sv $(UNIT_CHECKERS)
+$(BUILD)/unit_%/sim: $(UNIT_RTL) dv/unit/mh_filt_mem_tb.sv $(UNIT_CHECKERS) $(COV_VLT)
 	@echo "build: unit testbench $*"
 	@mkdir -p $(BUILD)
-	@$(VERILATOR) $(SIM_FLAGS) --top-module mh_filt_mem_tb -I$(RTL_DIR) dv/unit/mh_filt_mem_tb.sv \
+	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --top-module mh_filt_mem_tb -I$(RTL_DIR) dv/unit/mh_filt_mem_tb.sv \
 		$(UNIT_RTL) $(UNIT_CHECKERS) $(CONFIG_$*) --Mdir $(BUILD)/unit_$* -o sim \
 		> $(BUILD)/unit_$*.build.log 2>&1 || { tail -30 $(BUILD)/unit_$*.build.log; exit 1; }
 
 $(BUILD)/model_selftest/sim: dv/tb/mh_ref_pkg.sv dv/tb/mh_ref_selftest.sv rtl/mh_defs.vh
 	@echo "build: reference model self-test"
 	@mkdir -p $(BUILD)
-	@$(VERILATOR) $(SIM_FLAGS) --top-module mh_ref_selftest -Irtl dv/tb/mh_ref_pkg.sv \
+	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --top-module mh_ref_selftest -Irtl dv/tb/mh_ref_pkg.sv \
 		dv/tb/mh_ref_selftest.sv --Mdir $(BUILD)/model_selftest -o sim \
 		> $(BUILD)/model_selftest.build.log 2>&1 || { tail -30 $(BUILD)/model_selftest.build.log; exit 1; }
 
-# Map each test to its binary
+# Map each test to its binary and coverage file
 binary = $(if $(filter model,$(2)),$(BUILD)/model_selftest/sim,$(if $(filter unit unitsmall,$(2)),$(BUILD)/unit_$(2)/sim,$(BUILD)/sim_$(2)/sim))
 test_name = $(word 1,$(subst @, ,$(1)))
 test_config = $(word 1,$(subst :, ,$(word 2,$(subst @, ,$(1)))))
 test_seed = $(or $(word 2,$(subst :, ,$(1))),1)
+coverage_args = $(if $(COV_FLAGS),+verilator+coverage+file+$(BUILD)/dat/$(subst :,_,$(1)).dat \
+	$(if $(filter slot_2000,$(call test_name,$(1))),+FRAMES=100))
 TEST_LOGS := $(foreach t,$(TESTS),$(BUILD)/logs/$(subst :,_,$(t)).log)
 
 define test_rule
@@ -101,7 +107,7 @@ $(BUILD)/logs/$(subst :,_,$(1)).log: $(call binary,$(call test_name,$(1)),$(call
 	@mkdir -p $(BUILD)/logs $(BUILD)/dump
 	@scripts/run_test.sh $$@ $$< +TEST=$(call test_name,$(1)) +SEED=$(call test_seed,$(1)) \
 		+seed=$(call test_seed,$(1)) +verilator+seed+$(call test_seed,$(1)) $(RUN_FLAGS) \
-		+DUMPDIR=$(BUILD)/dump
+		+DUMPDIR=$(BUILD)/dump $(call coverage_args,$(1))
 endef
 $(foreach t,$(TESTS),$(eval $(call test_rule,$(t))))
 
@@ -112,6 +118,19 @@ test:
 	@$(PYTHON) dv/model/ipnlms_float.py --summary $(BUILD)/dump/*.txt > $(BUILD)/logs/ipnlms_float.log 2>&1; \
 		echo "EXIT $$?" >> $(BUILD)/logs/ipnlms_float.log
 	@scripts/summarize.sh $(BUILD)/logs $(TESTS) ipnlms_float
+
+# Measure line and branch coverage of the RTL over every test
+# slot_2000 runs 100 frames here because its full length adds no coverage.
+coverage:
+	@rm -rf $(COV_BUILD)/logs $(COV_BUILD)/dump $(COV_BUILD)/dat
+	@mkdir -p $(COV_BUILD)/dat
+	@$(MAKE) --no-print-directory -k -j $(JOBS) BUILD=$(COV_BUILD) \
+		COV_FLAGS="--coverage-line dv/coverage/exclusions.vlt" \
+		$(patsubst $(BUILD)/%,$(COV_BUILD)/%,$(TEST_LOGS)) || true
+	@scripts/summarize.sh $(COV_BUILD)/logs $(TESTS)
+	@rm -rf $(COV_BUILD)/annotate
+	@$(PYTHON) scripts/coverage_report.py --target $(COV_TARGET) --merged $(COV_BUILD)/merged.dat \
+		--annotate $(COV_BUILD)/annotate $(COV_BUILD)/dat/*.dat
 
 # Run the mutant table against its tests
 mutants:

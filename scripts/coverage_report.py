@@ -1,0 +1,91 @@
+#!/usr/bin/env python3
+# RTL coverage report
+import argparse
+import collections
+import subprocess
+import sys
+
+KINDS = ("line", "branch")
+
+
+def read_points(path, prefix, suffix):
+    points = {}
+    with open(path, encoding="utf-8", errors="replace") as data:
+        for row in data:
+            if not row.startswith("C '"):
+                continue
+            key, count = row[3:].rstrip().rsplit("' ", 1)
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+            name = fields.get("f", "")
+            if not (name.startswith(prefix) and name.endswith(suffix)):
+                continue
+
+            # Fold every parameter set and instance onto its source point
+            point = (name, int(fields["l"]), int(fields.get("n", 0)), fields["t"], fields.get("o", ""))
+            points[point] = points.get(point, 0) + int(count)
+    return points
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def cell(hit, total):
+    return f"{percent(hit, total):5.1f}% {hit:4}/{total:<4}"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--prefix", default="rtl/")
+    parser.add_argument("--suffix", default=".v")
+    parser.add_argument("--merged", required=True)
+    parser.add_argument("--annotate")
+    parser.add_argument("data", nargs="+")
+    args = parser.parse_args()
+
+    # Merge the runs
+    print(f"coverage: merging {len(args.data)} runs into {args.merged}")
+    subprocess.run(["verilator_coverage", "--write", args.merged, *args.data], check=True)
+    if args.annotate:
+        print(f"coverage: annotating sources into {args.annotate}")
+        subprocess.run(["verilator_coverage", "--annotate", args.annotate, "--annotate-min", "1",
+                        args.merged], check=True, stdout=subprocess.DEVNULL)
+
+    # Count points per file and kind
+    points = read_points(args.merged, args.prefix, args.suffix)
+    counts = collections.defaultdict(lambda: [0, 0])
+    for (name, _, _, kind, _), count in points.items():
+        counts[(name, kind)][1] += 1
+        counts[(name, kind)][0] += count > 0
+    names = sorted({name for name, _ in counts})
+    if not names:
+        print(f"coverage: FAILED, no points under {args.prefix}")
+        return 1
+
+    # Print the table
+    totals = {kind: [0, 0] for kind in KINDS}
+    print(f"{'file':28} {'line':>16} {'branch':>16}")
+    for name in names:
+        for kind in KINDS:
+            totals[kind][0] += counts[(name, kind)][0]
+            totals[kind][1] += counts[(name, kind)][1]
+        print(f"{name:28} {cell(*counts[(name, 'line')]):>16} {cell(*counts[(name, 'branch')]):>16}")
+    print(f"{'total':28} {cell(*totals['line']):>16} {cell(*totals['branch']):>16}")
+
+    # List the points that no run reached
+    for (name, line, column, kind, arm), count in sorted(points.items()):
+        if count == 0:
+            print(f"uncovered: {name}:{line}:{column} {kind} {arm}")
+
+    # Check the target
+    short = [kind for kind in KINDS if percent(*totals[kind]) < args.target]
+    if short:
+        print(f"coverage: FAILED, {' and '.join(short)} below {args.target:g}%")
+        return 1
+    print(f"coverage: passed, line and branch at or above {args.target:g}%")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
