@@ -171,3 +171,41 @@ RTL and runs the test named in its row. These are deliberate test bugs that
 never enter the product. A mutant is killed when its test fails or the
 testbench's cycle watchdog ends it. A build error is not a kill, and such a row
 leaves the table.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench with Verilator line and branch
+coverage, runs the test list (``slot_2000`` for 100 frames only) and merges the
+results over the RTL. Lines that cannot be reached are excluded in
+``dv/coverage/exclusions.vlt``, each with its reason. The target is 90% of
+lines and of branches. The coverage run is not part of CI yet.
+
+Cases for units not built yet
+-----------------------------
+
+These cases come from the design review. Their rules are in the specification,
+and each becomes a test when its unit is built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test to write
+   * - A 10 ms block in which only the last sample qualifies for the
+       comfort-noise fit, after a louder sample that did not
+     - The refit is skipped or keeps the previous filter, and the comfort
+       noise stays at the background level
+   * - Sin beats stop for several hundred milliseconds while Rin goes on, on a
+       converged channel
+     - No divergence is declared, no clear happens, and ERLE is back at its
+       previous level within 10 ms of Sin returning
+   * - A 2100 Hz answer tone reversing phase every 450 ms, with every reversal
+       in the middle of an 80-sample block
+     - Every valid reversal is found and the canceller is disabled
+   * - An echo-path jump during double talk
+     - No tap is written while frozen, and the filter reconverges after the
+       double talk ends
+   * - A phase reversal while comfort noise plays
+     - The canceller is disabled and Sout crossfades to Sin
+
