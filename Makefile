@@ -45,7 +45,7 @@ TESTS := \
 	clipped_near_silent_far@mid clear_while_frozen@mid \
 	small_wideband@small basic@ship mode_switch_all@ship frame_load_wb@ship
 
-.PHONY: all lint elab test coverage mutants synth clean
+.PHONY: all lint elab test coverage formal mutants synth clean
 
 all: lint elab test
 
@@ -131,6 +131,11 @@ coverage:
 	@rm -rf $(COV_BUILD)/annotate
 	@$(PYTHON) scripts/coverage_report.py --target $(COV_TARGET) --merged $(COV_BUILD)/merged.dat \
 		--annotate $(COV_BUILD)/annotate $(COV_BUILD)/dat/*.dat
+
+# Prove the three invariants at two channels with SymbiYosys
+formal:
+	@mkdir -p $(BUILD)/formal
+	TMPDIR=/tmp sby -f --sequential --prefix $(BUILD)/formal/invariants dv/formal/invariants.sby
 
 # Run the mutant table against its tests
 mutants:
