@@ -181,6 +181,24 @@ results over the RTL. Lines that cannot be reached are excluded in
 ``dv/coverage/exclusions.vlt``, each with its reason. The target is 90% of
 lines and of branches. The coverage run is not part of CI yet.
 
+Formal proofs
+-------------
+
+``make formal`` proves with SymbiYosys that output slots never move, that every
+tap of an active channel is written exactly once per pass and no tap of a
+frozen or disabled channel is written, and that no bank sees two accesses in
+one cycle. The harness holds ``mh_frame``, ``mh_mem`` and ``mh_filt`` at two
+channels with a slot table of 4 and 2, and drives the tail's side (pass modes,
+scalars, ``step_done`` and ``rec_ready``) from free inputs, so the proofs cover
+every decision sequence that the tail can produce, with any delay. The proofs
+are unbounded. The write and bank properties also run at 32 taps, because at
+8 taps a pass ends before its first write-back, so an even write-back latency
+would go unnoticed. A progress property bounds every pass and every gap between
+passes when the tail answers within 8 cycles. The proofs leave out
+``mh_norm``, ``mh_regs``, data values and other slot tables. The same
+properties run as concurrent assertions in every simulation. The formal run is
+not part of CI yet.
+
 Cases for units not built yet
 -----------------------------
 
