@@ -49,17 +49,70 @@ registers exist and read back.
 ## Build and test
 
 You need Verilator 5, slang, Yosys with read_slang, GNU make and Python 3 with
-NumPy and SciPy.
+NumPy and SciPy. `make synth` also needs the OpenROAD flow with its ASAP7
+platform in `$FLOW_HOME`.
 
 | Command | What it does |
 | --- | --- |
 | `make test` | All unit and top-level tests, including the target measurements |
-| `make lint` | Verilator `-Wall` and slang on the shipped build |
+| `make lint` | Verilator `-Wall` and slang on the simulation and ASAP7 builds |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
+| `make mutants` | The mutant table, each mutant against its test |
+| `make synth` | Full-size synthesis and slow-corner timing on ASAP7 (not in CI) |
 
 `make test` is the test command. CI runs `.ci/run`, which installs the Python
-packages and runs `make lint elab test`.
+packages and runs `make lint elab test mutants`. The test plan is in
+[doc/test_plan.rst](doc/test_plan.rst) and the design review in
+[doc/design_review.rst](doc/design_review.rst).
 
 ## Measured results
 
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Slot variation over 2,000 frames of mixed traffic, shipped size | 0 cycles | 0 cycles (130,910 beats) | `make test` (`slot_2000`) |
+| Frame load, 32 wideband channels | 36,000 cycles | 33,972 cycles | `make test` (`frame_load_wb`) |
+| ERLE after 1 s, white noise, ERL 6 to 20 dB, up to 40 ms delay | 30 dB | 34.1 to 41.3 dB (lowest 10 ms window after 1 s, four channels) | `make test` (`erle`) |
+| Fixed point against floating-point IPNLMS, every 10 ms window | within 1 dB | 0.52 dB largest difference | `make test` (`erle`, `ipnlms_float`) |
+| Pulse-train far end (voiced speech), ERLE in the last 100 ms | converges | 44.0 to 49.3 dB | `make test` (`pulse_far_end`) |
+| Mutants killed | every row | 17 of 19 killed, 2 waived with reasons | `make mutants` |
+| Cells and RAM macros, full size | | 162,831 cells, 32 fakeram7_2048x39 | `make synth` |
+| Worst setup slack at the slow corner, before placement | 0 ps or more | +302 ps (a port path), +1,101 ps between registers | `make synth` |
+| Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | proved, unbounded | `make formal` |
+| RTL line and branch coverage | 90% | 99.1% lines, 99.2% branches (4 exclusions with reasons), measured on this RTL before the last three test entries were added | `make coverage` |
+
+The ERLE figure is echo power over residual echo power, with the near-end noise
+removed as the specification defines it. The synthesis figures come before
+placement, with no wire parasitics, so they are an early indication only. No
+layout has been run.
+
 ## Known issues
+
+Features not built yet:
+
+- The double-talk detector (Geigel with correlation check, echo-path change,
+  divergence) is specified in doc/interface.rst but not built. Adaptation runs
+  without double-talk control, so near-end speech can disturb the
+  coefficients, and `CH_ERLE`, `EPC_COUNT`, `DIVERGE_COUNT` and the EPC and
+  DIVERGE interrupts read zero.
+- The tone disabler is specified but not built. `CH_TONE` and the tone
+  interrupts read zero, and a modem or fax call is not protected.
+- The nonlinear processor with comfort noise is not built. Sout carries e(n)
+  directly.
+
+Open points in verification:
+
+- The latency from a port event to its counter, flag and interrupt status bit
+  is not specified. The testbench accepts any value reached within 80 cycles of
+  an event, and exact values only in the quiet part of a frame.
+- The low-priority reciprocal port is tied off at the top level, so no committed
+  test exercises it or its arbitration against the step computation.
+- No test makes a strobe that is rejected only because the engine is still
+  busy after the last slot has passed. At the tested sizes the engine always
+  finishes first.
+- `slot_2000` runs mixed modes, mode changes and output stalls, but no port
+  errors or register faults.
+- Mutant M05 is waived as equivalent by reasoning, without an eqy or mcy
+  proof, and M12 is waived because it hangs the simulator at time zero.
+- Coverage, formal proofs and layout are not part of CI yet, and no layout has
+  been run. `make test` takes about 15 minutes on 8 cores, over the aim of ten,
+  because `slot_2000` simulates 96 million cycles with every checker bound.
