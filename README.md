@@ -78,7 +78,7 @@ packages and runs `make lint elab test mutants`. The test plan is in
 | Cells and RAM macros, full size | | 162,831 cells, 32 fakeram7_2048x39 | `make synth` |
 | Worst setup slack at the slow corner, before placement | 0 ps or more | +302 ps (a port path), +1,101 ps between registers | `make synth` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | proved, unbounded | `make formal` |
-| RTL line and branch coverage | 90% | 99.1% lines, 99.2% branches (4 exclusions with reasons), measured on this RTL before the last three test entries were added | `make coverage` |
+| RTL line and branch coverage | 90% | 99.1% lines, 99.2% branches (4 exclusions with reasons), measured on this RTL before the last six test entries were added | `make coverage` |
 
 The ERLE figure is echo power over residual echo power, with the near-end noise
 removed as the specification defines it. The synthesis figures come before
