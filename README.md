@@ -49,8 +49,8 @@ registers exist and read back.
 ## Build and test
 
 You need Verilator 5, slang, Yosys with read_slang, GNU make and Python 3 with
-NumPy and SciPy. `make synth` also needs the OpenROAD flow with its ASAP7
-platform in `$FLOW_HOME`.
+NumPy and SciPy. `make formal` needs SymbiYosys, and `make synth` the
+OpenROAD flow with its ASAP7 platform in `$FLOW_HOME`.
 
 | Command | What it does |
 | --- | --- |
@@ -58,6 +58,8 @@ platform in `$FLOW_HOME`.
 | `make lint` | Verilator `-Wall` and slang on the simulation and ASAP7 builds |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
 | `make mutants` | The mutant table, each mutant against its test |
+| `make coverage` | Line and branch coverage of the RTL over the test list (not in CI) |
+| `make formal` | SymbiYosys proofs of the slot, tap-write and bank invariants (not in CI) |
 | `make synth` | Full-size synthesis and slow-corner timing on ASAP7 (not in CI) |
 
 `make test` is the test command. CI runs `.ci/run`, which installs the Python
