@@ -43,7 +43,8 @@ TESTS := \
 	strobe_edge_beats@mid strobe_edge_beats@mid:2 \
 	port_errors@mid port_errors@mid:2 strobe_errors@mid long_stall@mid long_stall@mid:2 \
 	clipped_near_silent_far@mid clear_while_frozen@mid \
-	small_wideband@small basic@ship mode_switch_all@ship frame_load_wb@ship
+	small_wideband@small busy_strobe@small busy_strobe@small:2 \
+	basic@ship mode_switch_all@ship frame_load_wb@ship
 
 .PHONY: all lint elab test coverage formal mutants synth clean
 

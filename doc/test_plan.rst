@@ -122,6 +122,10 @@ Tests
    * - ``small_wideband``
      - small
      - All channels wideband at the smallest size, no deadlock
+   * - ``busy_strobe``
+     - small
+     - A strobe after the last slot but while the engine is busy is ignored,
+       and one after the engine is idle is accepted
    * - ``mode_switch_all``
      - ship
      - All channels switch mode at one strobe with the write in T0-1

@@ -874,6 +874,10 @@ package mh_tb_pkg;
     bit any_accepted;
     longint t0;
     int next_slot;
+
+    // Engine busy time after T0, zero to accept on the slot timer alone
+    longint busy_cycles;
+
     bit out_valid[2];
     mh_tb_entry_t out_entry[2];
     longint out_slot[2];
@@ -905,6 +909,7 @@ package mh_tb_pkg;
       this.regs = regs;
       this.log = log;
       observer = null;
+      busy_cycles = 0;
       for (int c = 0; c < MaxChannels; c++) channel_model[c] = new(max_taps);
       frames_accepted = 0;
       strobes_ignored = 0;
@@ -978,7 +983,7 @@ package mh_tb_pkg;
       shortint d;
       int entry;
 
-      if (any_accepted && cycle < last_slot_passed_at()) begin
+      if (any_accepted && (cycle < last_slot_passed_at() || cycle < t0 + busy_cycles)) begin
         regs.reject_strobe();
         strobes_ignored++;
         return 1'b0;

@@ -1805,6 +1805,176 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  // Strobes against the engine's busy time at the smallest sizes
+  class mh_tb_test_busy_strobe extends mh_tb_test;
+    localparam longint IgnoredOffset = 40;
+    localparam longint Margin = 50;
+    localparam longint AcceptGap = 60;
+
+    bit [31:0] all;
+    longint frames_sent;
+
+    function new();
+      super.new("busy_strobe");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = 10;
+      set_watchdog(frames);
+    endfunction
+
+    // Remove the last queued beat of an entry and return its data
+    function bit take_beat(int stream, int channel, int subframe, output bit [15:0] data);
+      data = 0;
+      for (int i = env.source[stream].queue.size() - 1; i >= 0; i--) begin
+        if (env.source[stream].queue[i].user == {5'(channel), 1'(subframe)}) begin
+          data = env.source[stream].queue[i].data;
+          env.source[stream].queue.delete(i);
+          return 1'b1;
+        end
+      end
+      fail($sformatf("no queued beat for channel %0d subframe %0d", channel, subframe));
+      return 1'b0;
+    endfunction
+
+    function mh_tb_apb_op read_at(bit [11:0] addr, longint target);
+      if (target < env.now + 2) fail($sformatf("cannot place a read at cycle %0d any more", target));
+      return env.queue_apb(1'b0, addr, 0, target);
+    endfunction
+
+    task check_busy(mh_tb_apb_op op, bit expected, string label);
+      wait_done(op);
+      check(op.done_cycle == op.target, $sformatf(
+            "%s: STATUS read completed in cycle %0d, wanted %0d", label, op.done_cycle, op.target));
+      check(op.rdata[1] == expected, $sformatf(
+            "%s: STATUS.ENGINE_BUSY read %0d in cycle %0d, expected %0d",
+            label,
+            op.rdata[1],
+            op.done_cycle,
+            expected
+            ));
+    endtask
+
+    task next_frame();
+      wait_frames(1);
+      frames_sent++;
+      note($sformatf("frame %0d at T0 %0d", frame_number(), env.frame.t0));
+    endtask
+
+    // Close a frame: quiet register check and one beat per entry
+    task close_frame(string label);
+      check_quiet(label);
+      check_deliveries(label);
+    endtask
+
+    task read_load(string label, output longint load);
+      bit [31:0] value;
+      read(`MH_REG_FRAME_LOAD, value);
+      load = longint'(value[15:0]);
+      note($sformatf("%s: FRAME_LOAD %0d cycles", label, load));
+    endtask
+
+    virtual task run();
+      longint load;
+      longint t0;
+      longint ignored_t0;
+      longint accepted_t0;
+      bit [15:0] data;
+      mh_tb_apb_op early_read;
+      mh_tb_apb_op late_read;
+
+      if (!require_sizes(2, 8, 4, 2)) return;
+      wait_reset_done();
+      all = channel_mask();
+      frames_sent = 0;
+      use_plant(0, FarWhite, -15.0, 6.0, 0.25, 1'b1, 50.0);
+      use_plant(1, FarWhite, -15.0, 12.0, 0.1, 1'b1, 50.0);
+      set_channels(all, all, 0, 0);
+      write(`MH_REG_IRQ_ENABLE, 32'h1 << `MH_IRQ_STROBE_ERR);
+      expect_config_at(1, all, all);
+
+      // Keep the beats of each interval clear of the engine's busy time
+      env.traffic.lead = int'(env.period / 4);
+      start_run();
+
+      // Settle on the nominal schedule
+      next_frame();
+      check_quiet("frame 1");
+      mark_deliveries();
+      for (int f = 2; f <= 3; f++) begin
+        next_frame();
+        close_frame($sformatf("frame %0d", f));
+      end
+      read_load("frame 3", load);
+      check(IgnoredOffset > env.last_slot_offset(), "ignored strobe is not after the last slot");
+      if (load < IgnoredOffset + Margin) begin
+        fail($sformatf("FRAME_LOAD %0d leaves less than %0d cycles after the strobe at T0+%0d",
+                       load, Margin, IgnoredOffset));
+        return;
+      end
+      env.frame.busy_cycles = load;
+
+      // Strobe inside the busy time, with a Sin beat in its T0
+      next_frame();
+      t0 = env.frame.t0;
+      ignored_t0 = t0 + IgnoredOffset;
+      note($sformatf("strobe at T0+%0d, cycle %0d, engine busy to T0+%0d", IgnoredOffset,
+                     ignored_t0, load));
+      if (take_beat(Sin, 1, 1, data)) env.add_beat(Sin, ignored_t0, 1, 1, data);
+      early_read = read_at(`MH_REG_STATUS, ignored_t0 - 10);
+      late_read = read_at(`MH_REG_STATUS, ignored_t0 + 10);
+      env.extra_strobe(ignored_t0 - 1);
+      check_busy(early_read, 1'b1, "before the busy strobe");
+      check_busy(late_read, 1'b1, "after the busy strobe");
+      check(env.accept_cycle[Sin] == ignored_t0, "the beat in the ignored T0 was not accepted then");
+      check(env.frame.t0 == t0, "the model took the strobe inside the busy time");
+      close_frame("busy strobe");
+      expect_reg(`MH_REG_STROBE_ERR_COUNT, 1, "STROBE_ERR_COUNT after the busy strobe");
+      expect_reg(`MH_REG_FRAME_COUNT, 32'(frames_sent), "FRAME_COUNT after the busy strobe");
+      expect_field(`MH_REG_IRQ_STATUS, 32'h1 << `MH_IRQ_STROBE_ERR, 32'h1 << `MH_IRQ_STROBE_ERR,
+                   "IRQ_STATUS.STROBE_ERR");
+      check(env.irq_prev, "irq low with STROBE_ERR set and enabled");
+      write(`MH_REG_IRQ_STATUS, 32'h1 << `MH_IRQ_STROBE_ERR);
+      read_load("frame 4", load);
+      check(load >= IgnoredOffset + Margin, $sformatf(
+            "FRAME_LOAD %0d of the frame with the busy strobe ends within %0d cycles of it",
+            load,
+            Margin
+            ));
+      env.frame.busy_cycles = load;
+
+      // Early strobe once the engine is idle, fed with its own beats
+      next_frame();
+      t0 = env.frame.t0;
+      accepted_t0 = t0 + load + AcceptGap;
+      note($sformatf("strobe at T0+%0d, cycle %0d", load + AcceptGap, accepted_t0));
+      check(t0 + env.traffic.lead > accepted_t0 + 2,
+            "the interval beats start before the early strobe");
+      env.traffic.make_interval(env.now + 2, accepted_t0 - 2, env.source[Rin], env.source[Sin]);
+      early_read = read_at(`MH_REG_STATUS, accepted_t0 - 10);
+      env.extra_strobe(accepted_t0 - 1);
+      check_busy(early_read, 1'b0, "before the early strobe");
+      wait_until(accepted_t0 + 2);
+      check(env.frame.t0 == accepted_t0, "the model ignored the strobe after the busy time");
+      check_deliveries("frame 5");
+      frames_sent++;
+      close_frame("early strobe");
+      expect_reg(`MH_REG_FRAME_COUNT, 32'(frames_sent), "FRAME_COUNT after the early strobe");
+      expect_reg(`MH_REG_STROBE_ERR_COUNT, 1, "STROBE_ERR_COUNT after the early strobe");
+
+      // Back on the nominal schedule
+      while (frames_sent < frames) begin
+        next_frame();
+        close_frame($sformatf("frame %0d", frame_number()));
+      end
+      expect_reg(`MH_REG_FRAME_COUNT, 32'(frames_sent), "FRAME_COUNT at the end");
+      expect_reg(`MH_REG_STROBE_ERR_COUNT, 1, "STROBE_ERR_COUNT at the end");
+      expect_reg(`MH_REG_UNDERRUN_FLAGS, 0, "UNDERRUN_FLAGS at the end");
+      expect_reg(`MH_REG_OVERRUN_FLAGS, 0, "OVERRUN_FLAGS at the end");
+    endtask
+  endclass
+
   // Frame load with every channel wideband at the shipped sizes
   class mh_tb_test_frame_load_wb extends mh_tb_test;
     function new();
@@ -2802,6 +2972,11 @@ package mh_tb_tests_pkg;
       end
       "small_wideband": begin
         mh_tb_test_small_wideband test;
+        test = new();
+        return test;
+      end
+      "busy_strobe": begin
+        mh_tb_test_busy_strobe test;
         test = new();
         return test;
       end

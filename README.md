@@ -108,9 +108,6 @@ Open points in verification:
   an event, and exact values only in the quiet part of a frame.
 - The low-priority reciprocal port is tied off at the top level, so no committed
   test exercises it or its arbitration against the step computation.
-- No test makes a strobe that is rejected only because the engine is still
-  busy after the last slot has passed. At the tested sizes the engine always
-  finishes first.
 - `slot_2000` runs mixed modes, mode changes and output stalls, but no port
   errors or register faults.
 - Mutant M05 is waived as equivalent by reasoning, without an eqy or mcy
