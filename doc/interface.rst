@@ -272,10 +272,11 @@ takes subframe 0 of every enabled channel in increasing channel order. Round 1
 takes subframe 1 of every enabled wideband channel in increasing channel order.
 Every enabled channel runs its full pass every sample, whether it adapts, is
 frozen or is bypassed, so the frame's cycle count depends only on the mode mix.
-The engine is idle once Sout and Rout of the last job are in the output buffer
-and the step scalars of every job of the frame have been written. Its first
-idle cycle is the later of the cycle after the last ``sout_wr_valid`` and the
-second cycle after the last ``step_done`` of the frame.
+The engine is idle once Sout and Rout of the last job are in the output buffer,
+the step scalars of every job of the frame have been written and no comfort
+noise refit is in progress. Its first idle cycle is the latest of the cycle
+after the last ``sout_wr_valid``, the second cycle after the last
+``step_done`` of the frame and the cycle after ``nlp_busy`` was last high.
 ``FRAME_LOAD`` holds the number of cycles from T0 to the first idle cycle of the
 last accepted frame.
 
@@ -337,8 +338,11 @@ adapt.
      - 0
      - nothing
 
-The output of a disabled pass is Sout = Sin. Every other pass gives Sout = e(n).
-Rout is always Rin(n) of the same sample, or zero if Rin was missing.
+The record of a disabled pass carries ``rec_sout`` = d(n), and every other
+record carries e(n). Sout itself comes from the nonlinear processor, which
+crossfades between e(n) and d(n) when the canceller is switched on or off (see
+Nonlinear processor). Rout is always Rin(n) of the same sample, or zero if Rin
+was missing.
 
 Arithmetic
 ----------
@@ -481,28 +485,34 @@ when the scalars of its channel are ready, so an early pass waits rather than
 using stale scalars. At the shipped parameters this wait only happens when a
 channel's two wideband passes are adjacent in the job order.
 
-Detector, NLP and tone rules
-----------------------------
+Tail order
+----------
 
-The nonlinear processor is not part of this release. The following rules are
-fixed now because they constrain the units around it.
+Four tail units work on every record: ``mh_norm``, the double-talk detector,
+the tone disabler and the nonlinear processor. Their results for sample n of a
+channel are defined in this order, whatever the order in which the hardware
+produces them:
 
-* A sample whose Rin or Sin was missing holds the background level and the
-  comfort-noise autocorrelations, as it holds every tracker of the double-talk
-  detector.
-* A lag product of the comfort-noise autocorrelation counts only when both of
-  its samples qualify in the same 10 ms block. A block refits only when at least
-  ``NLP_BACKGROUND.MIN_QUALIFY`` samples qualified, and a refit whose reflection
-  coefficients do not all have a magnitude below one keeps the previous filter.
+#. ``mh_norm`` updates E(n) and the far-end activity ``far`` of sample n.
+#. The double-talk detector processes the record with ``far`` and the pass mode
+   of sample n. It gives ``dt``, ERL, ERLE, the raised-step flag and any
+   divergence clear.
+#. The tone disabler processes the record. It gives ANSWER and REVERSAL.
+#. ``mh_norm`` computes the step scalars for the next pass, with ``mu_eff``
+   from the raised-step flag as it was before step 2.
+#. The nonlinear processor forms Sout(n) from the record, ``far``, ``dt``, ERL,
+   ERLE after step 2 and the tone flags after step 3.
+
+The mode of the channel's next pass is then decided from the flags after all
+five steps (see Pass modes).
 
 Detectors
 ---------
 
-The double-talk detector (``mh_dtd``) and the tone disabler (``mh_tone``) are
-specified here but are not part of this release. Until they are present, no
-pass is frozen by double talk or disabled by a tone, ``mu_eff`` equals ``MU``,
-``rec_ready`` is ``mh_norm``'s own readiness, and ``CH_ERLE``, ``CH_TONE``,
-``EPC_COUNT``, ``DIVERGE_COUNT`` and the detector interrupt bits read zero.
+The double-talk detector (``mh_dtd``) freezes adaptation during double talk
+and raises or resets it on echo-path changes and divergence. The tone disabler
+(``mh_tone``) switches off the nonlinear processor or the whole canceller for
+modem and fax calls.
 
 Double-talk detector
 ~~~~~~~~~~~~~~~~~~~~
@@ -961,6 +971,247 @@ Detector signals
      - regs
      - ``{REVERSAL, ANSWER}`` after every record (2 bits)
 
+Nonlinear processor
+-------------------
+
+``mh_nlp`` forms every Sout sample. It mixes the residual e(n) with Sin when the
+canceller is switched on or off, suppresses residual echo while the far end
+talks alone, and fills the suppressed signal with comfort noise shaped like the
+near end's background. It reads the record of sample n and the results of the
+other tail units for the same sample:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Source
+     - Meaning
+   * - ``e``, ``d``
+     - ``rec_e``, ``rec_sin``
+     - e(n) and d(n), zero when missing
+   * - ``dis``
+     - ``rec_disable``
+     - The pass of sample n was disabled
+   * - ``missing``
+     - ``rec_missing``
+     - Rin or Sin of sample n was missing
+   * - ``far``
+     - ``mh_norm``
+     - Far-end activity of sample n
+   * - ``dt``, ``ERL``, ``ERLE``
+     - ``mh_dtd``
+     - Double-talk flag and dB figures after the record
+   * - ``off``
+     - ``mh_tone``
+     - ANSWER or REVERSAL after the record, masked with ``CH_TONE_ENABLE``
+   * - ``en``
+     - ``CH_NLP_ENABLE``
+     - The channel's NLP enable bit
+   * - ``L``
+     - ``rec_wideband``
+     - Tap count of the channel
+
+The processor keeps, per channel:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Width
+     - Meaning
+   * - ``ps``
+     - 37-bit unsigned
+     - Short-term power of e
+   * - ``bg``
+     - 37-bit unsigned
+     - Background level, in the units of ``ps``
+   * - ``seen``
+     - 8-bit unsigned
+     - Far-quiet samples since the restart, saturating at 255
+   * - ``quiet``
+     - 16-bit unsigned
+     - Consecutive samples with the far end inactive, saturating
+   * - ``he[1..6]``, ``hq[1..6]``
+     - 16-bit signed, 1 bit
+     - The last six e values and whether each qualified
+   * - ``R[0..6]``
+     - 40-bit signed
+     - Autocorrelation sums of the current 10 ms block
+   * - ``count``
+     - 8-bit unsigned
+     - Qualifying samples of the current block, saturating at 255
+   * - ``lfsr``
+     - 32 bits
+     - Noise generator
+   * - ``c[1..6]``
+     - 16-bit signed
+     - Past comfort-noise samples
+   * - ``a[1..6]``, ``g``, ``fit``
+     - 21-bit signed, 19-bit unsigned, 1 bit
+     - The fit in effect: predictor in Q5.15, excitation gain, and whether a
+       refit has succeeded since the restart
+   * - ``v``, ``w``
+     - 17-bit unsigned, 0 to 65536
+     - Canceller weight and residual weight
+
+``leak`` is the leaky integrator of the double-talk detector. The initial
+context of a fresh channel is zero in every field except ``lfsr``, which is
+``(channel << 16) | SEED`` with a zero SEED taken as 1, ``w``, which is 65536,
+and ``v``, which takes the target value of the channel's first record (below).
+
+Every record
+~~~~~~~~~~~~
+
+The processor handles each record in this order::
+
+    # close the block (first record of the channel in a frame of its phase)
+    if close:
+        hand R[0..6], count and bg to the refit
+        R[0..6] = 0, count = 0, hq[1..6] = 0
+
+    # background and autocorrelation, skipped for a missing sample
+    if not missing:
+        ps    = leak(ps, e*e, 6)
+        quiet = 0 if far, else min(quiet + 1, 65535)
+        fq    = quiet >= L
+        q     = fq and (seen < 128 or ps <= 2*bg)
+        if fq and seen < 128:   bg = ps
+        elif q:                 bg = bg + ((ps - bg) >>> SMOOTH)
+        elif fq:                bg = bg + (bg >> 12) + 1
+        if fq:                  seen = min(seen + 1, 255)
+        if q:
+            R[0] = R[0] + e*e
+            R[k] = R[k] + e*he[k]     for k = 1 .. 6 with hq[k] = 1
+            count = min(count + 1, 255)
+    else:
+        q = 0
+    he[6..2] = he[5..1], hq[6..2] = hq[5..1], he[1] = e, hq[1] = q
+
+    # comfort noise
+    repeat 16 times:
+        lfsr = (lfsr >> 1) xor (0x80200003 if lfsr[0] = 1, else 0)
+    u   = lfsr[15:0] as a signed value
+    x   = (g * u) >>> 17
+    fb  = sum of a[i] * c[i] for i = 1 .. 6                 exact
+    cn  = sat_16(x - ((fb + 2^14) >>> 15))
+    c[6..2] = c[5..1], c[1] = cn
+
+    # decisions
+    on   = en and not off and not dis
+    gate = on and far and not dt and (ERL + ERLE >= THRESHOLD)
+    vt   = 0 if dis, else 65536
+    wt   = 0 if gate, else 65536
+    v    = min(v + FADE, vt) if v < vt, else max(v - FADE, vt)
+    w    = min(w + RELEASE, wt) if w < wt, else max(w - ATTACK, wt)
+
+    # output
+    res  = (v*e + (65536 - v)*d + 2^15) >>> 16
+    Sout = (w*res + (65536 - w)*cn + 2^15) >>> 16
+
+``ps - bg`` is a signed difference and ``>>>`` floors it, so the background
+moves toward ``ps`` by at least one unit while they differ. ERL + ERLE is a
+17-bit signed sum compared with the signed THRESHOLD. Both mixes are convex, so
+Sout never leaves the 16-bit range.
+
+A missing sample holds the background level, the autocorrelations and the
+counters, and it breaks the lag products across it. The noise generator, the
+filter and both weights advance on every record, so the comfort noise never
+stalls. With ``en`` clear and the canceller enabled, ``v`` and ``w`` stay at
+65536 and Sout equals e(n) exactly. A disabled pass gives Sout = d(n) once
+``v`` has reached zero.
+
+Gating and crossfades
+~~~~~~~~~~~~~~~~~~~~~
+
+``w`` is the weight of the residual against the comfort noise. While the far
+end talks alone, with the combined loss ERL + ERLE at or above THRESHOLD, the
+gate closes and ``w`` falls by ATTACK per sample, so the residual echo fades
+into comfort noise. Near-end speech (double talk), the end of far-end activity,
+a register or a tone turning the processor off opens the gate, and ``w`` rises
+by RELEASE per sample. ``v`` is the weight of e(n) against d(n). When a pass is
+disabled (``CH_BYPASS`` or a tone reversal), ``v`` falls by FADE per sample, so
+Sout crossfades from the residual to Sin, and it rises again by FADE when the
+canceller comes back. A tone reversal while comfort noise plays therefore
+crossfades Sout from comfort noise to Sin, because the processor is also
+switched off.
+
+Background level
+~~~~~~~~~~~~~~~~
+
+``ps`` settles at 64 times the mean power of e. A sample is far-quiet when the
+far end has been inactive for at least L consecutive samples, so no echo is
+left in e(n). During the first 128 far-quiet samples after a restart ``bg``
+follows ``ps`` directly. After that a far-quiet sample qualifies as background
+when ``ps`` is no more than twice ``bg`` (3 dB above it). Qualifying samples
+move ``bg`` toward ``ps`` with the shift SMOOTH, and a far-quiet sample above
+that bound, which is near-end speech or a rise of the background, raises
+``bg`` by about 1/4096 per sample. The background never moves while the far end
+is active or has been within the last L samples.
+
+Refit
+~~~~~
+
+Frames are numbered from zero by the accepted strobes since reset, and the
+phase of frame k is ``k mod 80``. The 10 ms block of channel c closes at the
+channel's first record in every frame whose phase is c. That record hands the
+block to the refit and starts the next block, so at most one channel refits per
+frame, and the blocks of a channel are 80 frames long. The refit runs in the
+background and changes nothing unless it succeeds. A successful refit installs
+``a[1..6]``, ``g`` and sets ``fit``. The new fit is used from the channel's
+first record after the next accepted strobe, whatever the time at which the
+refit finishes.
+
+The refit of a block with R, count and bg does::
+
+    if count < max(MIN_QUALIFY, 1):   keep the previous fit
+
+    # normalize
+    j    = MSB index of R[0]
+    r[i] = R[i] >>> (j - 22) if j >= 22, else R[i] << (22 - j)     i = 0 .. 6
+    r[0] = r[0] + (r[0] >> 9)
+
+    # Levinson-Durbin
+    E = r[0], rho = 65536, a[1..6] = 0
+    for m = 1 .. 6:
+        acc     = r[m] + ((sum of a[i] * r[m-i] for i = 1 .. m-1) + 2^14) >>> 15
+        (rr,kk) = recip(E)
+        kq      = -((acc * rr + 2^kk) >>> (kk + 1))
+        if kq <= -32768 or kq >= 32768:   keep the previous fit
+        a[i]    = sat_21(a[i] + ((kq * a[m-i] + 2^14) >>> 15))  for i = 1 .. m-1,
+                  all from the values before this step
+        a[m]    = kq
+        f       = (2^30 - kq*kq) >> 14
+        E       = (E * f) >> 16
+        rho     = (rho * f) >> 16
+
+    # excitation gain
+    g = isqrt((3 * bg * rho) >> 18)
+
+``recip`` is the shared reciprocal of Step scalars, reached through the
+low-priority port, and ``isqrt`` is the integer square root (floor). ``kq`` is
+the reflection coefficient in Q1.15, ``rho`` is the prediction error power
+relative to ``r[0]`` in Q0.16, and ``acc`` is below 2^31 in magnitude. The
+guard on ``kq`` keeps the all-pole filter stable, because every reflection
+coefficient of an accepted fit has a magnitude below one. A block with too few
+qualifying samples, with R[0] = 0 or with a rejected reflection coefficient
+keeps the previous fit, and a fresh channel has ``g = 0`` and a flat filter, so
+it sends silence in place of comfort noise until its first successful refit.
+
+The level follows from the uniform excitation u, whose variance is 2^30/3.
+The excitation x then has the power ``bg * rho / 64``, and the all-pole filter
+divides it by ``rho``, so the comfort noise has the power ``bg / 64``, which is
+the mean power of e(n) during qualifying samples.
+
+Processor timing
+~~~~~~~~~~~~~~~~
+
+``mh_nlp`` writes Sout no later than 180 cycles after ``rec_taken`` and has
+finished the record, context writes included, no later than 200 cycles after
+it. The refit of a block is finished, and the processor's busy signal is low,
+no more than 1,000 cycles after the record that closed it. ``nlp_busy`` is one
+of the conditions of the engine's idle state, so every refit ends within the
+frame in which it starts.
+
 Performance
 -----------
 
@@ -1100,7 +1351,7 @@ Global registers
      - EPC_COUNT
      - RO
      - 0
-     - [31:0] echo-path changes declared (zero until the detector is present)
+     - [31:0] echo-path changes declared
    * - 0x030
      - UNDERRUN_FLAGS
      - W1C
@@ -1120,7 +1371,7 @@ Global registers
      - DIVERGE_COUNT
      - RO
      - 0
-     - [31:0] divergences declared (zero until the detector is present)
+     - [31:0] divergences declared
    * - 0x040
      - CH_ENABLE
      - SH
@@ -1192,8 +1443,7 @@ Detector and NLP registers
 
 These registers are shadowed configuration of the double-talk detector, the
 nonlinear processor and the tone disabler, and they take effect at the next
-accepted strobe like the other SH registers. In this release the units that use
-them are not present, so the registers are held and read back only.
+accepted strobe like the other SH registers.
 
 .. list-table::
    :header-rows: 1
@@ -1227,12 +1477,14 @@ them are not present, so the registers are held and read back only.
        tracking samples below the limit
    * - 0x0A0
      - NLP_GATE
-     - 0x0000_1200
-     - [15:0] THRESHOLD, ERL plus ERLE in dB, Q8.8
+     - 0x0400_1200
+     - [15:0] THRESHOLD, ERL plus ERLE in dB, signed Q8.8; [31:16] FADE, step
+       of the canceller crossfade, Q0.16 per sample
    * - 0x0A4
      - NLP_RAMP
-     - 0x0040_0200
-     - [15:0] ATTACK step, Q0.16 per sample; [31:16] CROSSFADE length, samples
+     - 0x0800_0200
+     - [15:0] ATTACK, step toward comfort noise, Q0.16 per sample; [31:16]
+       RELEASE, step back to the residual
    * - 0x0A8
      - NLP_BACKGROUND
      - 0x0040_0008
@@ -1298,7 +1550,8 @@ Channel c has eight words at ``0x400 + 0x20*c``. Channels at or above
      - CH_STATE
      - RO snapshot
      - [0] CLEAR_PENDING, [1] FAR_ACTIVE, [2] MISSING (last sample),
-       [4:3] MODE of the last pass, [5] DISABLED, [6] DOUBLE_TALK, [7] EPC
+       [4:3] MODE of the last pass, [5] DISABLED, [6] DOUBLE_TALK, [7] EPC,
+       [8] NLP_GATE, [9] CNG_FIT
    * - 0x04
      - CH_POWER
      - RO snapshot
@@ -1310,8 +1563,7 @@ Channel c has eight words at ``0x400 + 0x20*c``. Channels at or above
    * - 0x0C
      - CH_ERLE
      - RO snapshot
-     - [15:0] ERLE, [31:16] ERL, signed dB Q8.8 (zero until the detector is
-       present)
+     - [15:0] ERLE, [31:16] ERL, signed dB Q8.8
    * - 0x10
      - CH_UNDERRUN_COUNT
      - RO live
@@ -1327,9 +1579,10 @@ Channel c has eight words at ``0x400 + 0x20*c``. Channels at or above
    * - 0x1C
      - CH_TONE
      - RO snapshot
-     - [0] ANSWER, [1] REVERSAL (zero until the tone disabler is present)
+     - [0] ANSWER, [1] REVERSAL
 
-The MODE field uses 0 ADAPT, 1 CLEAR, 2 HOLD and 3 HOLD_ZERO. ``CH_STATE``,
+The MODE field uses 0 ADAPT, 1 CLEAR, 2 HOLD and 3 HOLD_ZERO. NLP_GATE is the
+processor's ``gate`` and CNG_FIT its ``fit`` after the last record. ``CH_STATE``,
 ``CH_POWER`` and ``CH_L1`` of a channel that has not yet been processed since
 reset read zero.
 
@@ -1364,6 +1617,12 @@ Requests that meet
      - Both set the same flag, so one clear is performed.
    * - Clear request against the pass that performs a clear
      - The flag stays set, so a second clear follows at the next adapting pass.
+   * - Comfort-noise refit against a record of the same channel
+     - The record uses the previous fit. The new fit is used from the channel's
+       first record after the next accepted strobe.
+   * - Restart of a channel against a finished refit not yet in use
+     - The restart wins. The channel is fresh and sends silence until its next
+       successful refit.
 
 Unit interfaces
 ---------------
@@ -1513,10 +1772,9 @@ Output write
 ~~~~~~~~~~~~
 
 ``mh_frame`` writes Rout of a job into its output buffer when the job starts and
-Sout when ``sout_wr_valid`` arrives with ``sout_wr_channel``,
+Sout when ``sout_wr_valid`` arrives from ``mh_nlp`` with ``sout_wr_channel``,
 ``sout_wr_subframe`` and ``sout_wr_data``. Both set their entry's valid bit in
-the write half. In this release ``sout_wr_*`` is the record bus's
-``rec_taken``, ``rec_channel``, ``rec_subframe`` and ``rec_sout``.
+the write half.
 
 Events and statistics
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1574,13 +1832,105 @@ Reciprocal ports
 ~~~~~~~~~~~~~~~~
 
 ``mh_norm`` contains the shared reciprocal. Its own step computation has
-priority. The low-priority port is for the comfort-noise refit:
+priority. The low-priority port serves the comfort-noise refit:
 ``lp_recip_req`` and ``lp_recip_in`` (48 bits) request a reciprocal.
 ``lp_recip_ready`` is high in every cycle in which the step computation does not
 use the reciprocal, and a request is taken in a cycle in which both are high.
 ``lp_recip_valid`` pulses 12 cycles after the take with ``lp_recip_mant``
 (16 bits) and ``lp_recip_exp`` (6 bits), in the order the requests were taken.
-In this release the port is tied off at the top level.
+
+Tail unit ports
+~~~~~~~~~~~~~~~
+
+Every tail unit has ``clk`` and ``rst_n``, reads the record bus signals it
+needs (``rec_taken``, ``rec_channel``, ``rec_subframe``, ``rec_wideband``,
+``rec_rin``, ``rec_sin``, ``rec_y``, ``rec_e``, ``rec_max_abs``,
+``rec_missing``, ``rec_mode``, ``rec_disable``) and ``chan_restart``. Each
+configuration bus is named ``cfg_`` and the register name in lower case, and
+carries the whole 32-bit active register (``cfg_dtd_geigel``,
+``cfg_dtd_ncc``, ``cfg_epc_detect``, ``cfg_epc_boost``, ``cfg_diverge``,
+``cfg_nlp_gate``, ``cfg_nlp_ramp``, ``cfg_nlp_background``, ``cfg_nlp_cng``,
+``cfg_tone_coef``, ``cfg_tone_block``, ``cfg_tone_level``,
+``cfg_tone_timing``, ``cfg_tone_rot_nb``, ``cfg_tone_rot_wb``,
+``cfg_tone_release``, ``cfg_tone_sine``). The channel bitmaps
+``cfg_nlp_enable`` and ``cfg_tone_enable`` are 32 bits. The remaining ports
+are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Inputs
+     - Outputs
+   * - ``mh_dtd``
+     - ``norm_far_valid``, ``norm_far_active``, the DTD, EPC and DIVERGE
+       configuration
+     - ``dtd_idle``, ``dtd_done``, ``dtd_freeze``, ``dtd_boost``,
+       ``dtd_clear_valid``, ``dtd_clear_channel``, ``dtd_epc``,
+       ``dtd_diverge``, ``dtd_stat_valid``, ``dtd_stat_channel``,
+       ``dtd_stat_erle``
+   * - ``mh_tone``
+     - ``cfg_tone_enable`` and the TONE configuration
+     - ``tone_idle``, ``tone_done``, ``tone_disable``, ``tone_nlp_off``,
+       ``tone_answer``, ``tone_reversal``, ``tone_stat_valid``,
+       ``tone_stat_channel``, ``tone_stat_tone``
+   * - ``mh_nlp``
+     - ``frame_accept``, ``norm_far_valid``, ``norm_far_active``,
+       ``dtd_stat_valid``, ``dtd_stat_channel``, ``dtd_stat_erle``,
+       ``dtd_freeze``, ``tone_done``, ``tone_nlp_off``, ``cfg_nlp_enable``,
+       the NLP configuration, ``lp_recip_ready``, ``lp_recip_valid``,
+       ``lp_recip_mant``, ``lp_recip_exp``
+     - ``nlp_idle``, ``nlp_busy``, ``lp_recip_req``, ``lp_recip_in``,
+       ``sout_wr_valid``, ``sout_wr_channel``, ``sout_wr_subframe``,
+       ``sout_wr_data``, ``nlp_stat_valid``, ``nlp_stat_channel``,
+       ``nlp_stat_state``
+   * - ``mh_norm``
+     - ``dtd_idle``, ``tone_idle``, ``nlp_idle``, ``dtd_done``,
+       ``tone_done``, ``dtd_freeze``, ``dtd_boost``, ``dtd_clear_valid``,
+       ``dtd_clear_channel``, ``tone_disable``, ``cfg_epc_boost``
+     - ``norm_far_valid``, ``norm_far_active``
+   * - ``mh_frame``
+     - ``nlp_busy``, and ``sout_wr_*`` from ``mh_nlp``
+     -
+   * - ``mh_regs``
+     - ``dtd_epc``, ``dtd_diverge``, ``dtd_stat_*``, ``tone_answer``,
+       ``tone_reversal``, ``tone_stat_*``, ``nlp_stat_*``
+     - every ``cfg_`` bus above
+
+``dtd_stat_valid`` pulses in the cycle of ``dtd_done`` or earlier, and
+``dtd_freeze`` already shows the record's ``dt`` in that cycle.
+``tone_stat_valid`` pulses in the cycle of ``tone_done`` or earlier, and
+``tone_nlp_off`` and ``tone_disable`` already show the record's flags in the
+cycle of ``tone_done``. ``mh_norm`` pulses ``step_done`` only after both
+``dtd_done`` and ``tone_done`` of the record, so the channel's next pass sees
+their flags, and it takes a divergence clear that arrives by ``dtd_done``
+before it answers the channel's next job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Description
+   * - ``nlp_idle``
+     - nlp
+     - norm
+     - High when the processor can take a record
+   * - ``nlp_busy``
+     - nlp
+     - frame
+     - High while a refit is in progress
+   * - ``sout_wr_valid``, ``sout_wr_channel``, ``sout_wr_subframe``,
+       ``sout_wr_data``
+     - nlp
+     - frame
+     - Sout of a record, one-cycle pulse
+   * - ``nlp_stat_valid``, ``nlp_stat_channel``, ``nlp_stat_state``
+     - nlp
+     - regs
+     - ``{fit, gate}`` of the record (2 bits), in the cycle of
+       ``sout_wr_valid``
 
 RAM wrapper
 ~~~~~~~~~~~
