@@ -54,6 +54,25 @@ module mh_lec #(
   wire [                31:0] cfg_delta;
   wire [                31:0] cfg_eps;
   wire [                31:0] cfg_far_floor;
+  wire [                31:0] cfg_nlp_enable;
+  wire [                31:0] cfg_tone_enable;
+  wire [                31:0] cfg_dtd_geigel;
+  wire [                31:0] cfg_dtd_ncc;
+  wire [                31:0] cfg_epc_detect;
+  wire [                31:0] cfg_epc_boost;
+  wire [                31:0] cfg_diverge;
+  wire [                31:0] cfg_nlp_gate;
+  wire [                31:0] cfg_nlp_ramp;
+  wire [                31:0] cfg_nlp_background;
+  wire [                31:0] cfg_nlp_cng;
+  wire [                31:0] cfg_tone_coef;
+  wire [                31:0] cfg_tone_block;
+  wire [                31:0] cfg_tone_level;
+  wire [                31:0] cfg_tone_timing;
+  wire [                31:0] cfg_tone_rot_nb;
+  wire [                31:0] cfg_tone_rot_wb;
+  wire [                31:0] cfg_tone_release;
+  wire [                31:0] cfg_tone_sine;
   wire [                31:0] chan_restart;
   wire [                31:0] chan_clear;
 
@@ -370,6 +389,19 @@ module mh_lec #(
       .stat_power(stat_power),
       .stat_l1(stat_l1),
       .stat_state(stat_state),
+      .dtd_epc(1'b0),
+      .dtd_diverge(1'b0),
+      .dtd_stat_valid(1'b0),
+      .dtd_stat_channel({`MH_CH_W{1'b0}}),
+      .dtd_stat_erle({`MH_ERLE_W{1'b0}}),
+      .tone_answer(1'b0),
+      .tone_reversal(1'b0),
+      .tone_stat_valid(1'b0),
+      .tone_stat_channel({`MH_CH_W{1'b0}}),
+      .tone_stat_tone({`MH_TONE_STATE_W{1'b0}}),
+      .nlp_stat_valid(1'b0),
+      .nlp_stat_channel({`MH_CH_W{1'b0}}),
+      .nlp_stat_state({`MH_NLP_STATE_W{1'b0}}),
       .cfg_enable(cfg_enable),
       .cfg_wideband(cfg_wideband),
       .cfg_freeze(cfg_freeze),
@@ -379,6 +411,25 @@ module mh_lec #(
       .cfg_delta(cfg_delta),
       .cfg_eps(cfg_eps),
       .cfg_far_floor(cfg_far_floor),
+      .cfg_nlp_enable(cfg_nlp_enable),
+      .cfg_tone_enable(cfg_tone_enable),
+      .cfg_dtd_geigel(cfg_dtd_geigel),
+      .cfg_dtd_ncc(cfg_dtd_ncc),
+      .cfg_epc_detect(cfg_epc_detect),
+      .cfg_epc_boost(cfg_epc_boost),
+      .cfg_diverge(cfg_diverge),
+      .cfg_nlp_gate(cfg_nlp_gate),
+      .cfg_nlp_ramp(cfg_nlp_ramp),
+      .cfg_nlp_background(cfg_nlp_background),
+      .cfg_nlp_cng(cfg_nlp_cng),
+      .cfg_tone_coef(cfg_tone_coef),
+      .cfg_tone_block(cfg_tone_block),
+      .cfg_tone_level(cfg_tone_level),
+      .cfg_tone_timing(cfg_tone_timing),
+      .cfg_tone_rot_nb(cfg_tone_rot_nb),
+      .cfg_tone_rot_wb(cfg_tone_rot_wb),
+      .cfg_tone_release(cfg_tone_release),
+      .cfg_tone_sine(cfg_tone_sine),
       .chan_restart(chan_restart),
       .chan_clear(chan_clear)
   );

@@ -13,5 +13,6 @@ rtl/mh_frame_seq.v
 rtl/mh_frame_out.v
 rtl/mh_frame.v
 rtl/mh_regs_chan.v
+rtl/mh_regs_tail.v
 rtl/mh_regs.v
 rtl/mh_lec.v

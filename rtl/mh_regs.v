@@ -50,6 +50,22 @@ module mh_regs #(
     input wire [           31:0] stat_l1,
     input wire [`MH_STATE_W-1:0] stat_state,
 
+    input wire                  dtd_epc,
+    input wire                  dtd_diverge,
+    input wire                  dtd_stat_valid,
+    input wire [  `MH_CH_W-1:0] dtd_stat_channel,
+    input wire [`MH_ERLE_W-1:0] dtd_stat_erle,
+
+    input wire                        tone_answer,
+    input wire                        tone_reversal,
+    input wire                        tone_stat_valid,
+    input wire [        `MH_CH_W-1:0] tone_stat_channel,
+    input wire [`MH_TONE_STATE_W-1:0] tone_stat_tone,
+
+    input wire                       nlp_stat_valid,
+    input wire [       `MH_CH_W-1:0] nlp_stat_channel,
+    input wire [`MH_NLP_STATE_W-1:0] nlp_stat_state,
+
     output wire [31:0] cfg_enable,
     output wire [31:0] cfg_wideband,
     output wire [31:0] cfg_freeze,
@@ -59,6 +75,25 @@ module mh_regs #(
     output wire [31:0] cfg_delta,
     output wire [31:0] cfg_eps,
     output wire [31:0] cfg_far_floor,
+    output wire [31:0] cfg_nlp_enable,
+    output wire [31:0] cfg_tone_enable,
+    output wire [31:0] cfg_dtd_geigel,
+    output wire [31:0] cfg_dtd_ncc,
+    output wire [31:0] cfg_epc_detect,
+    output wire [31:0] cfg_epc_boost,
+    output wire [31:0] cfg_diverge,
+    output wire [31:0] cfg_nlp_gate,
+    output wire [31:0] cfg_nlp_ramp,
+    output wire [31:0] cfg_nlp_background,
+    output wire [31:0] cfg_nlp_cng,
+    output wire [31:0] cfg_tone_coef,
+    output wire [31:0] cfg_tone_block,
+    output wire [31:0] cfg_tone_level,
+    output wire [31:0] cfg_tone_timing,
+    output wire [31:0] cfg_tone_rot_nb,
+    output wire [31:0] cfg_tone_rot_wb,
+    output wire [31:0] cfg_tone_release,
+    output wire [31:0] cfg_tone_sine,
     output wire [31:0] chan_restart,
     output wire [31:0] chan_clear
 );
@@ -68,6 +103,9 @@ module mh_regs #(
   localparam integer WordW = `MH_APB_ADDR_W - 2;
   localparam integer OffsetW = 3;
   localparam integer StatW = 32;
+  localparam integer StateW = `MH_CH_STATE_W;
+  localparam integer ErleW = `MH_ERLE_W;
+  localparam integer ToneW = `MH_TONE_STATE_W;
   localparam integer CountW = `MH_COUNT_W;
   localparam integer GlobalW = 32;
 
@@ -83,24 +121,6 @@ module mh_regs #(
   localparam [31:0] DeltaReset = 32'h0001_0000;
   localparam [31:0] EpsReset = 32'h0000_2000;
   localparam [31:0] FarFloorReset = 32'h0000_2000;
-  localparam [31:0] DtdGeigelReset = 32'h00C8_4000;
-  localparam [23:0] DtdNccReset = 24'h96_C000;
-  localparam [31:0] EpcDetectReset = 32'h0190_0600;
-  localparam [31:0] EpcBoostReset = 32'h0640_8000;
-  localparam [31:0] DivergeReset = 32'h0320_FA00;
-  localparam [15:0] NlpGateReset = 16'h1200;
-  localparam [31:0] NlpRampReset = 32'h0040_0200;
-  localparam [7:0] NlpSmoothReset = 8'h08;
-  localparam [15:0] NlpQualifyReset = 16'h0040;
-  localparam [15:0] NlpCngReset = 16'h0001;
-  localparam [31:0] ToneCoefReset = 32'h56E3_F5F5;
-  localparam [15:0] ToneBlockReset = 16'hA050;
-  localparam [31:0] ToneLevelReset = 32'h4000_1FE1;
-  localparam [23:0] ToneTimingReset = 24'h32_2805;
-  localparam [31:0] ToneRotNbReset = 32'h0000_7FFF;
-  localparam [31:0] ToneRotWbReset = 32'h0000_7FFF;
-  localparam [15:0] ToneReleaseReset = 16'h0019;
-  localparam [31:0] ToneSineReset = 32'h5DFE_7F9B;
 
   // APB decode
   reg [WordW-1:0] addr_reg;
@@ -135,27 +155,11 @@ module mh_regs #(
   reg [31:0] delta_active_reg;
   reg [31:0] eps_active_reg;
   reg [31:0] far_floor_active_reg;
+  reg [MapW-1:0] nlp_enable_active_reg;
+  reg [MapW-1:0] tone_enable_active_reg;
   reg pending_reg;
-
-  // Detector, NLP and tone shadows
-  reg [31:0] dtd_geigel_reg;
-  reg [23:0] dtd_ncc_reg;
-  reg [31:0] epc_detect_reg;
-  reg [31:0] epc_boost_reg;
-  reg [31:0] diverge_reg;
-  reg [15:0] nlp_gate_reg;
-  reg [31:0] nlp_ramp_reg;
-  reg [7:0] nlp_smooth_reg;
-  reg [15:0] nlp_qualify_reg;
-  reg [15:0] nlp_cng_reg;
-  reg [31:0] tone_coef_reg;
-  reg [15:0] tone_block_reg;
-  reg [31:0] tone_level_reg;
-  reg [23:0] tone_timing_reg;
-  reg [31:0] tone_rot_nb_reg;
-  reg [31:0] tone_rot_wb_reg;
-  reg [15:0] tone_release_reg;
-  reg [31:0] tone_sine_reg;
+  wire tail_hit;
+  wire [DataW-1:0] tail_read_data;
 
   // Channel restart and clear
   reg [MapW-1:0] clear_request_reg;
@@ -169,20 +173,26 @@ module mh_regs #(
   reg [`MH_IRQ_W-1:0] irq_enable_reg;
   reg [`MH_IRQ_W-1:0] irq_set;
   wire [`MH_IRQ_W-1:0] irq_clear;
+  wire [`MH_IRQ_W-1:0] irq_status_next;
+  wire [`MH_IRQ_W-1:0] irq_enable_next;
   reg irq_reg;
   reg [GlobalW-1:0] frame_count_reg;
   reg [GlobalW-1:0] strobe_err_count_reg;
   reg [GlobalW-1:0] protocol_count_reg;
   reg [GlobalW-1:0] late_sout_count_reg;
   reg [GlobalW-1:0] late_rout_count_reg;
+  reg [GlobalW-1:0] epc_count_reg;
+  reg [GlobalW-1:0] diverge_count_reg;
   reg [15:0] frame_load_reg;
   wire [1:0] protocol_step;
   wire [2*MapW-1:0] underrun_samples;
 
   // Per-channel registers
-  wire [MapW*`MH_STATE_W-1:0] snap_state_all;
+  wire [MapW*StateW-1:0] snap_state_all;
   wire [MapW*StatW-1:0] snap_power_all;
   wire [MapW*StatW-1:0] snap_l1_all;
+  wire [MapW*ErleW-1:0] snap_erle_all;
+  wire [MapW*ToneW-1:0] snap_tone_all;
   wire [MapW*CountW-1:0] underrun_count_all;
   wire [MapW*CountW-1:0] overrun_count_all;
   wire [MapW*CountW-1:0] drop_count_all;
@@ -261,52 +271,34 @@ module mh_regs #(
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dtd_geigel_reg <= DtdGeigelReset;
-      dtd_ncc_reg <= DtdNccReset;
-      epc_detect_reg <= EpcDetectReset;
-      epc_boost_reg <= EpcBoostReset;
-      diverge_reg <= DivergeReset;
-      nlp_gate_reg <= NlpGateReset;
-      nlp_ramp_reg <= NlpRampReset;
-      nlp_smooth_reg <= NlpSmoothReset;
-      nlp_qualify_reg <= NlpQualifyReset;
-      nlp_cng_reg <= NlpCngReset;
-      tone_coef_reg <= ToneCoefReset;
-      tone_block_reg <= ToneBlockReset;
-      tone_level_reg <= ToneLevelReset;
-      tone_timing_reg <= ToneTimingReset;
-      tone_rot_nb_reg <= ToneRotNbReset;
-      tone_rot_wb_reg <= ToneRotWbReset;
-      tone_release_reg <= ToneReleaseReset;
-      tone_sine_reg <= ToneSineReset;
-    end else if (write_done) begin
-      case (addr_byte)
-        `MH_REG_DTD_GEIGEL: dtd_geigel_reg <= s_apb_pwdata;
-        `MH_REG_DTD_NCC: dtd_ncc_reg <= s_apb_pwdata[23:0];
-        `MH_REG_EPC_DETECT: epc_detect_reg <= s_apb_pwdata;
-        `MH_REG_EPC_BOOST: epc_boost_reg <= s_apb_pwdata;
-        `MH_REG_DIVERGE: diverge_reg <= s_apb_pwdata;
-        `MH_REG_NLP_GATE: nlp_gate_reg <= s_apb_pwdata[15:0];
-        `MH_REG_NLP_RAMP: nlp_ramp_reg <= s_apb_pwdata;
-        `MH_REG_NLP_BACKGROUND: begin
-          nlp_smooth_reg  <= s_apb_pwdata[7:0];
-          nlp_qualify_reg <= s_apb_pwdata[31:16];
-        end
-        `MH_REG_NLP_CNG: nlp_cng_reg <= s_apb_pwdata[15:0];
-        `MH_REG_TONE_COEF: tone_coef_reg <= s_apb_pwdata;
-        `MH_REG_TONE_BLOCK: tone_block_reg <= s_apb_pwdata[15:0];
-        `MH_REG_TONE_LEVEL: tone_level_reg <= s_apb_pwdata;
-        `MH_REG_TONE_TIMING: tone_timing_reg <= s_apb_pwdata[23:0];
-        `MH_REG_TONE_ROT_NB: tone_rot_nb_reg <= s_apb_pwdata;
-        `MH_REG_TONE_ROT_WB: tone_rot_wb_reg <= s_apb_pwdata;
-        `MH_REG_TONE_RELEASE: tone_release_reg <= s_apb_pwdata[15:0];
-        `MH_REG_TONE_SINE: tone_sine_reg <= s_apb_pwdata;
-        default: ;
-      endcase
-    end
-  end
+  // Detector, NLP and tone configuration
+  mh_regs_tail u_tail (
+      .clk(clk),
+      .rst_n(rst_n),
+      .frame_accept(frame_accept),
+      .write_done(write_done),
+      .addr(addr_byte),
+      .write_data(s_apb_pwdata),
+      .read_hit(tail_hit),
+      .read_data(tail_read_data),
+      .cfg_dtd_geigel(cfg_dtd_geigel),
+      .cfg_dtd_ncc(cfg_dtd_ncc),
+      .cfg_epc_detect(cfg_epc_detect),
+      .cfg_epc_boost(cfg_epc_boost),
+      .cfg_diverge(cfg_diverge),
+      .cfg_nlp_gate(cfg_nlp_gate),
+      .cfg_nlp_ramp(cfg_nlp_ramp),
+      .cfg_nlp_background(cfg_nlp_background),
+      .cfg_nlp_cng(cfg_nlp_cng),
+      .cfg_tone_coef(cfg_tone_coef),
+      .cfg_tone_block(cfg_tone_block),
+      .cfg_tone_level(cfg_tone_level),
+      .cfg_tone_timing(cfg_tone_timing),
+      .cfg_tone_rot_nb(cfg_tone_rot_nb),
+      .cfg_tone_rot_wb(cfg_tone_rot_wb),
+      .cfg_tone_release(cfg_tone_release),
+      .cfg_tone_sine(cfg_tone_sine)
+  );
 
   // Copy shadows at the strobe
   always @(posedge clk) begin
@@ -320,6 +312,8 @@ module mh_regs #(
       delta_active_reg <= DeltaReset;
       eps_active_reg <= EpsReset;
       far_floor_active_reg <= FarFloorReset;
+      nlp_enable_active_reg <= {MapW{1'b0}};
+      tone_enable_active_reg <= {MapW{1'b0}};
     end else if (frame_accept) begin
       enable_active_reg <= enable_shadow_reg;
       wideband_active_reg <= wideband_shadow_reg;
@@ -330,6 +324,8 @@ module mh_regs #(
       delta_active_reg <= delta_shadow_reg;
       eps_active_reg <= eps_shadow_reg;
       far_floor_active_reg <= far_floor_shadow_reg;
+      nlp_enable_active_reg <= nlp_enable_shadow_reg;
+      tone_enable_active_reg <= tone_enable_shadow_reg;
     end
   end
 
@@ -390,10 +386,18 @@ module mh_regs #(
     irq_set[`MH_IRQ_DROP] = drop_sout_valid | drop_rout_valid;
     irq_set[`MH_IRQ_LATE] = late_sout | late_rout;
     irq_set[`MH_IRQ_FRAME] = frame_accept;
+    irq_set[`MH_IRQ_DIVERGE] = dtd_diverge;
+    irq_set[`MH_IRQ_EPC] = dtd_epc;
+    irq_set[`MH_IRQ_TONE_ANSWER] = tone_answer;
+    irq_set[`MH_IRQ_TONE_REVERSAL] = tone_reversal;
   end
 
   assign irq_clear = (write_done && addr_byte == `MH_REG_IRQ_STATUS) ?
       s_apb_pwdata[`MH_IRQ_W-1:0] : {`MH_IRQ_W{1'b0}};
+
+  assign irq_status_next = (irq_status_reg & ~irq_clear) | irq_set;
+  assign irq_enable_next = (write_done && addr_byte == `MH_REG_IRQ_ENABLE) ?
+      s_apb_pwdata[`MH_IRQ_W-1:0] : irq_enable_reg;
 
   // Update interrupt status and enable
   always @(posedge clk) begin
@@ -402,10 +406,8 @@ module mh_regs #(
       irq_enable_reg <= {`MH_IRQ_W{1'b0}};
       irq_reg <= 1'b0;
     end else begin
-      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
-      if (write_done && addr_byte == `MH_REG_IRQ_ENABLE) begin
-        irq_enable_reg <= s_apb_pwdata[`MH_IRQ_W-1:0];
-      end
+      irq_status_reg <= irq_status_next;
+      irq_enable_reg <= irq_enable_next;
       irq_reg <= |(irq_status_reg & irq_enable_reg);
     end
   end
@@ -422,6 +424,8 @@ module mh_regs #(
       protocol_count_reg <= {GlobalW{1'b0}};
       late_sout_count_reg <= {GlobalW{1'b0}};
       late_rout_count_reg <= {GlobalW{1'b0}};
+      epc_count_reg <= {GlobalW{1'b0}};
+      diverge_count_reg <= {GlobalW{1'b0}};
       frame_load_reg <= 16'd0;
     end else begin
       frame_count_reg <= frame_count_reg + {{(GlobalW - 1) {1'b0}}, frame_accept};
@@ -429,6 +433,8 @@ module mh_regs #(
       protocol_count_reg <= protocol_count_reg + {{(GlobalW - 2) {1'b0}}, protocol_step};
       late_sout_count_reg <= late_sout_count_reg + {{(GlobalW - 1) {1'b0}}, late_sout};
       late_rout_count_reg <= late_rout_count_reg + {{(GlobalW - 1) {1'b0}}, late_rout};
+      epc_count_reg <= epc_count_reg + {{(GlobalW - 1) {1'b0}}, dtd_epc};
+      diverge_count_reg <= diverge_count_reg + {{(GlobalW - 1) {1'b0}}, dtd_diverge};
       if (frame_load_valid) begin
         frame_load_reg <= frame_load;
       end
@@ -446,11 +452,17 @@ module mh_regs #(
     for (channel = 0; channel < MapW; channel = channel + 1) begin : g_channel
       if (channel < NUM_CHANNELS) begin : g_used
         wire stat_write;
+        wire erle_write;
+        wire tone_write;
+        wire nlp_write;
         wire [1:0] underrun_events;
         wire [1:0] overrun_events;
         wire [1:0] drop_events;
 
         assign stat_write = stat_valid && stat_channel == channel;
+        assign erle_write = dtd_stat_valid && dtd_stat_channel == channel;
+        assign tone_write = tone_stat_valid && tone_stat_channel == channel;
+        assign nlp_write = nlp_stat_valid && nlp_stat_channel == channel;
         assign underrun_events = underrun_valid ? underrun_map[2*channel+:2] : 2'b00;
         assign overrun_events = {
           overrun_sin_valid && overrun_sin_channel == channel,
@@ -469,15 +481,23 @@ module mh_regs #(
             .stat_state(stat_state),
             .stat_power(stat_power),
             .stat_l1(stat_l1),
+            .erle_write(erle_write),
+            .erle(dtd_stat_erle),
+            .tone_write(tone_write),
+            .tone_state(tone_stat_tone),
+            .nlp_write(nlp_write),
+            .nlp_state(nlp_stat_state),
             .underrun_events(underrun_events),
             .overrun_events(overrun_events),
             .drop_events(drop_events),
             .underrun_flag_clear(underrun_flags_write && s_apb_pwdata[channel]),
             .overrun_flag_clear(overrun_flags_write && s_apb_pwdata[channel]),
             .drop_flag_clear(drop_flags_write && s_apb_pwdata[channel]),
-            .snap_state(snap_state_all[channel*`MH_STATE_W+:`MH_STATE_W]),
+            .snap_state(snap_state_all[channel*StateW+:StateW]),
             .snap_power(snap_power_all[channel*StatW+:StatW]),
             .snap_l1(snap_l1_all[channel*StatW+:StatW]),
+            .snap_erle(snap_erle_all[channel*ErleW+:ErleW]),
+            .snap_tone(snap_tone_all[channel*ToneW+:ToneW]),
             .underrun_count(underrun_count_all[channel*CountW+:CountW]),
             .overrun_count(overrun_count_all[channel*CountW+:CountW]),
             .drop_count(drop_count_all[channel*CountW+:CountW]),
@@ -486,9 +506,11 @@ module mh_regs #(
             .drop_flag(drop_flags[channel])
         );
       end else begin : g_unused
-        assign snap_state_all[channel*`MH_STATE_W+:`MH_STATE_W] = {`MH_STATE_W{1'b0}};
+        assign snap_state_all[channel*StateW+:StateW] = {StateW{1'b0}};
         assign snap_power_all[channel*StatW+:StatW] = {StatW{1'b0}};
         assign snap_l1_all[channel*StatW+:StatW] = {StatW{1'b0}};
+        assign snap_erle_all[channel*ErleW+:ErleW] = {ErleW{1'b0}};
+        assign snap_tone_all[channel*ToneW+:ToneW] = {ToneW{1'b0}};
         assign underrun_count_all[channel*CountW+:CountW] = {CountW{1'b0}};
         assign overrun_count_all[channel*CountW+:CountW] = {CountW{1'b0}};
         assign drop_count_all[channel*CountW+:CountW] = {CountW{1'b0}};
@@ -510,11 +532,12 @@ module mh_regs #(
       read_mapped = {1'b0, addr_channel} < ChannelLimit;
       case (addr_offset)
         `MH_REG_CH_STATE:
-        read_data = {
-          {(DataW - `MH_STATE_W) {1'b0}}, snap_state_all[addr_channel*`MH_STATE_W+:`MH_STATE_W]
-        };
+        read_data = {{(DataW - StateW) {1'b0}}, snap_state_all[addr_channel*StateW+:StateW]};
         `MH_REG_CH_POWER: read_data = snap_power_all[addr_channel*StatW+:StatW];
         `MH_REG_CH_L1: read_data = snap_l1_all[addr_channel*StatW+:StatW];
+        `MH_REG_CH_ERLE: read_data = snap_erle_all[addr_channel*ErleW+:ErleW];
+        `MH_REG_CH_TONE:
+        read_data = {{(DataW - ToneW) {1'b0}}, snap_tone_all[addr_channel*ToneW+:ToneW]};
         `MH_REG_CH_UNDERRUN_COUNT:
         read_data = {{(DataW - CountW) {1'b0}}, underrun_count_all[addr_channel*CountW+:CountW]};
         `MH_REG_CH_OVERRUN_COUNT:
@@ -536,8 +559,8 @@ module mh_regs #(
         `MH_REG_PROTOCOL_COUNT: read_data = protocol_count_reg;
         `MH_REG_LATE_SOUT_COUNT: read_data = late_sout_count_reg;
         `MH_REG_LATE_ROUT_COUNT: read_data = late_rout_count_reg;
-        `MH_REG_EPC_COUNT: read_data = {DataW{1'b0}};
-        `MH_REG_DIVERGE_COUNT: read_data = {DataW{1'b0}};
+        `MH_REG_EPC_COUNT: read_data = epc_count_reg;
+        `MH_REG_DIVERGE_COUNT: read_data = diverge_count_reg;
         `MH_REG_UNDERRUN_FLAGS: read_data = underrun_flags;
         `MH_REG_OVERRUN_FLAGS: read_data = overrun_flags;
         `MH_REG_DROP_FLAGS: read_data = drop_flags;
@@ -553,24 +576,10 @@ module mh_regs #(
         `MH_REG_DELTA: read_data = delta_shadow_reg;
         `MH_REG_EPS: read_data = eps_shadow_reg;
         `MH_REG_FAR_FLOOR: read_data = far_floor_shadow_reg;
-        `MH_REG_DTD_GEIGEL: read_data = dtd_geigel_reg;
-        `MH_REG_DTD_NCC: read_data = {8'd0, dtd_ncc_reg};
-        `MH_REG_EPC_DETECT: read_data = epc_detect_reg;
-        `MH_REG_EPC_BOOST: read_data = epc_boost_reg;
-        `MH_REG_DIVERGE: read_data = diverge_reg;
-        `MH_REG_NLP_GATE: read_data = {16'd0, nlp_gate_reg};
-        `MH_REG_NLP_RAMP: read_data = nlp_ramp_reg;
-        `MH_REG_NLP_BACKGROUND: read_data = {nlp_qualify_reg, 8'd0, nlp_smooth_reg};
-        `MH_REG_NLP_CNG: read_data = {16'd0, nlp_cng_reg};
-        `MH_REG_TONE_COEF: read_data = tone_coef_reg;
-        `MH_REG_TONE_BLOCK: read_data = {16'd0, tone_block_reg};
-        `MH_REG_TONE_LEVEL: read_data = tone_level_reg;
-        `MH_REG_TONE_TIMING: read_data = {8'd0, tone_timing_reg};
-        `MH_REG_TONE_ROT_NB: read_data = tone_rot_nb_reg;
-        `MH_REG_TONE_ROT_WB: read_data = tone_rot_wb_reg;
-        `MH_REG_TONE_RELEASE: read_data = {16'd0, tone_release_reg};
-        `MH_REG_TONE_SINE: read_data = tone_sine_reg;
-        default: read_mapped = 1'b0;
+        default: begin
+          read_data   = tail_read_data;
+          read_mapped = tail_hit;
+        end
       endcase
     end
   end
@@ -590,6 +599,8 @@ module mh_regs #(
   assign cfg_delta = delta_active_reg;
   assign cfg_eps = eps_active_reg;
   assign cfg_far_floor = far_floor_active_reg;
+  assign cfg_nlp_enable = nlp_enable_active_reg;
+  assign cfg_tone_enable = tone_enable_active_reg;
   assign chan_restart = restart_pulse_reg;
   assign chan_clear = clear_pulse_reg;
 

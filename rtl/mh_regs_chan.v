@@ -12,6 +12,13 @@ module mh_regs_chan (
     input wire [           31:0] stat_power,
     input wire [           31:0] stat_l1,
 
+    input wire                        erle_write,
+    input wire [      `MH_ERLE_W-1:0] erle,
+    input wire                        tone_write,
+    input wire [`MH_TONE_STATE_W-1:0] tone_state,
+    input wire                        nlp_write,
+    input wire [ `MH_NLP_STATE_W-1:0] nlp_state,
+
     input wire [1:0] underrun_events,
     input wire [1:0] overrun_events,
     input wire [1:0] drop_events,
@@ -19,15 +26,17 @@ module mh_regs_chan (
     input wire       overrun_flag_clear,
     input wire       drop_flag_clear,
 
-    output wire [`MH_STATE_W-1:0] snap_state,
-    output wire [           31:0] snap_power,
-    output wire [           31:0] snap_l1,
-    output wire [`MH_COUNT_W-1:0] underrun_count,
-    output wire [`MH_COUNT_W-1:0] overrun_count,
-    output wire [`MH_COUNT_W-1:0] drop_count,
-    output wire                   underrun_flag,
-    output wire                   overrun_flag,
-    output wire                   drop_flag
+    output wire [  `MH_CH_STATE_W-1:0] snap_state,
+    output wire [                31:0] snap_power,
+    output wire [                31:0] snap_l1,
+    output wire [      `MH_ERLE_W-1:0] snap_erle,
+    output wire [`MH_TONE_STATE_W-1:0] snap_tone,
+    output wire [     `MH_COUNT_W-1:0] underrun_count,
+    output wire [     `MH_COUNT_W-1:0] overrun_count,
+    output wire [     `MH_COUNT_W-1:0] drop_count,
+    output wire                        underrun_flag,
+    output wire                        overrun_flag,
+    output wire                        drop_flag
 );
 
   reg [`MH_STATE_W-1:0] live_state_reg;
@@ -36,6 +45,12 @@ module mh_regs_chan (
   reg [`MH_STATE_W-1:0] snap_state_reg;
   reg [31:0] snap_power_reg;
   reg [31:0] snap_l1_reg;
+  reg [`MH_ERLE_W-1:0] live_erle_reg;
+  reg [`MH_TONE_STATE_W-1:0] live_tone_reg;
+  reg [`MH_NLP_STATE_W-1:0] live_nlp_reg;
+  reg [`MH_ERLE_W-1:0] snap_erle_reg;
+  reg [`MH_TONE_STATE_W-1:0] snap_tone_reg;
+  reg [`MH_NLP_STATE_W-1:0] snap_nlp_reg;
 
   reg [`MH_COUNT_W-1:0] underrun_count_reg;
   reg [`MH_COUNT_W-1:0] overrun_count_reg;
@@ -61,16 +76,47 @@ module mh_regs_chan (
     end
   end
 
+  // Live detector and NLP statistics
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_erle_reg <= {`MH_ERLE_W{1'b0}};
+    end else if (erle_write) begin
+      live_erle_reg <= erle;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_tone_reg <= {`MH_TONE_STATE_W{1'b0}};
+    end else if (tone_write) begin
+      live_tone_reg <= tone_state;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_nlp_reg <= {`MH_NLP_STATE_W{1'b0}};
+    end else if (nlp_write) begin
+      live_nlp_reg <= nlp_state;
+    end
+  end
+
   // Snapshot at the strobe
   always @(posedge clk) begin
     if (!rst_n) begin
       snap_state_reg <= {`MH_STATE_W{1'b0}};
       snap_power_reg <= 32'd0;
       snap_l1_reg <= 32'd0;
+      snap_erle_reg <= {`MH_ERLE_W{1'b0}};
+      snap_tone_reg <= {`MH_TONE_STATE_W{1'b0}};
+      snap_nlp_reg <= {`MH_NLP_STATE_W{1'b0}};
     end else if (frame_accept) begin
       snap_state_reg <= live_state_reg;
       snap_power_reg <= live_power_reg;
       snap_l1_reg <= live_l1_reg;
+      snap_erle_reg <= live_erle_reg;
+      snap_tone_reg <= live_tone_reg;
+      snap_nlp_reg <= live_nlp_reg;
     end
   end
 
@@ -104,7 +150,11 @@ module mh_regs_chan (
     end
   end
 
-  assign snap_state = snap_state_reg;
+  assign snap_state = {
+    snap_nlp_reg[`MH_NLP_STATE_FIT], snap_nlp_reg[`MH_NLP_STATE_GATE], snap_state_reg
+  };
+  assign snap_erle = snap_erle_reg;
+  assign snap_tone = snap_tone_reg;
   assign snap_power = snap_power_reg;
   assign snap_l1 = snap_l1_reg;
   assign underrun_count = underrun_count_reg;

@@ -37,6 +37,20 @@ module mh_regs_sva #(
     input logic                late_sout,
     input logic                late_rout,
 
+    input logic                        dtd_epc,
+    input logic                        dtd_diverge,
+    input logic                        dtd_stat_valid,
+    input logic [        `MH_CH_W-1:0] dtd_stat_channel,
+    input logic [      `MH_ERLE_W-1:0] dtd_stat_erle,
+    input logic                        tone_answer,
+    input logic                        tone_reversal,
+    input logic                        tone_stat_valid,
+    input logic [        `MH_CH_W-1:0] tone_stat_channel,
+    input logic [`MH_TONE_STATE_W-1:0] tone_stat_tone,
+    input logic                        nlp_stat_valid,
+    input logic [        `MH_CH_W-1:0] nlp_stat_channel,
+    input logic [ `MH_NLP_STATE_W-1:0] nlp_stat_state,
+
     input logic [31:0] cfg_enable,
     input logic [31:0] cfg_wideband,
     input logic [31:0] cfg_freeze,
@@ -46,6 +60,12 @@ module mh_regs_sva #(
     input logic [31:0] cfg_delta,
     input logic [31:0] cfg_eps,
     input logic [31:0] cfg_far_floor,
+    input logic [31:0] cfg_nlp_enable,
+    input logic [31:0] cfg_tone_enable,
+    input logic [31:0] cfg_dtd_geigel,
+    input logic [31:0] cfg_nlp_gate,
+    input logic [31:0] cfg_nlp_ramp,
+    input logic [31:0] cfg_tone_sine,
     input logic [31:0] chan_restart,
     input logic [31:0] chan_clear,
 
@@ -54,7 +74,9 @@ module mh_regs_sva #(
     input logic [`MH_IRQ_W-1:0] irq_enable,
     input logic [         31:0] underrun_flags,
     input logic [         31:0] overrun_flags,
-    input logic [         31:0] drop_flags
+    input logic [         31:0] drop_flags,
+    input logic [         31:0] epc_count,
+    input logic [         31:0] diverge_count
 );
 
   localparam logic [31:0] ChannelMask = 32'hFFFF_FFFF >> (32 - NUM_CHANNELS);
@@ -80,6 +102,23 @@ module mh_regs_sva #(
   logic [31:0] ref_eps;
   logic [31:0] ref_far_floor;
   logic [31:0] ref_clear;
+  logic [31:0] ref_nlp_enable;
+  logic [31:0] ref_tone_enable;
+  logic [31:0] ref_tail[64];
+  logic [31:0] ref_dtd_geigel;
+  logic [31:0] ref_nlp_gate;
+  logic [31:0] ref_nlp_ramp;
+  logic [31:0] ref_tone_sine;
+
+  // Per-channel detector statistics, live and snapshot
+  logic [`MH_ERLE_W-1:0] live_erle[32];
+  logic [`MH_TONE_STATE_W-1:0] live_tone[32];
+  logic [`MH_NLP_STATE_W-1:0] live_nlp[32];
+  logic [`MH_ERLE_W-1:0] snap_erle[32];
+  logic [`MH_TONE_STATE_W-1:0] snap_tone[32];
+  logic [`MH_NLP_STATE_W-1:0] snap_nlp[32];
+  logic [4:0] read_channel;
+  logic [11:0] read_offset;
 
   logic [`MH_IRQ_W-1:0] irq_set;
   logic [`MH_IRQ_W-1:0] irq_clear;
@@ -94,6 +133,57 @@ module mh_regs_sva #(
 
   logic readback_known;
   logic [31:0] readback_value;
+
+  // Detector, NLP and tone registers with their masks and reset values
+  function automatic logic [31:0] tail_mask(input logic [11:0] addr);
+    case (addr)
+      `MH_REG_DTD_GEIGEL: return `MH_MASK_DTD_GEIGEL;
+      `MH_REG_DTD_NCC: return `MH_MASK_DTD_NCC;
+      `MH_REG_EPC_DETECT: return `MH_MASK_EPC_DETECT;
+      `MH_REG_EPC_BOOST: return `MH_MASK_EPC_BOOST;
+      `MH_REG_DIVERGE: return `MH_MASK_DIVERGE;
+      `MH_REG_NLP_GATE: return `MH_MASK_NLP_GATE;
+      `MH_REG_NLP_RAMP: return `MH_MASK_NLP_RAMP;
+      `MH_REG_NLP_BACKGROUND: return `MH_MASK_NLP_BACKGROUND;
+      `MH_REG_NLP_CNG: return `MH_MASK_NLP_CNG;
+      `MH_REG_TONE_COEF: return `MH_MASK_TONE_COEF;
+      `MH_REG_TONE_BLOCK: return `MH_MASK_TONE_BLOCK;
+      `MH_REG_TONE_LEVEL: return `MH_MASK_TONE_LEVEL;
+      `MH_REG_TONE_TIMING: return `MH_MASK_TONE_TIMING;
+      `MH_REG_TONE_ROT_NB: return `MH_MASK_TONE_ROT_NB;
+      `MH_REG_TONE_ROT_WB: return `MH_MASK_TONE_ROT_WB;
+      `MH_REG_TONE_RELEASE: return `MH_MASK_TONE_RELEASE;
+      `MH_REG_TONE_SINE: return `MH_MASK_TONE_SINE;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] tail_reset(input logic [11:0] addr);
+    case (addr)
+      `MH_REG_DTD_GEIGEL: return `MH_RESET_DTD_GEIGEL;
+      `MH_REG_DTD_NCC: return `MH_RESET_DTD_NCC;
+      `MH_REG_EPC_DETECT: return `MH_RESET_EPC_DETECT;
+      `MH_REG_EPC_BOOST: return `MH_RESET_EPC_BOOST;
+      `MH_REG_DIVERGE: return `MH_RESET_DIVERGE;
+      `MH_REG_NLP_GATE: return `MH_RESET_NLP_GATE;
+      `MH_REG_NLP_RAMP: return `MH_RESET_NLP_RAMP;
+      `MH_REG_NLP_BACKGROUND: return `MH_RESET_NLP_BACKGROUND;
+      `MH_REG_NLP_CNG: return `MH_RESET_NLP_CNG;
+      `MH_REG_TONE_COEF: return `MH_RESET_TONE_COEF;
+      `MH_REG_TONE_BLOCK: return `MH_RESET_TONE_BLOCK;
+      `MH_REG_TONE_LEVEL: return `MH_RESET_TONE_LEVEL;
+      `MH_REG_TONE_TIMING: return `MH_RESET_TONE_TIMING;
+      `MH_REG_TONE_ROT_NB: return `MH_RESET_TONE_ROT_NB;
+      `MH_REG_TONE_ROT_WB: return `MH_RESET_TONE_ROT_WB;
+      `MH_REG_TONE_RELEASE: return `MH_RESET_TONE_RELEASE;
+      `MH_REG_TONE_SINE: return `MH_RESET_TONE_SINE;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic is_tail(input logic [11:0] addr);
+    return addr >= `MH_REG_DTD_GEIGEL && addr <= `MH_REG_TONE_SINE && tail_mask(addr) != '0;
+  endfunction
 
   // Address map
   function automatic logic is_mapped(input logic [11:0] addr);
@@ -145,13 +235,23 @@ module mh_regs_sva #(
       ref_eps <= EpsReset;
       ref_far_floor <= FarFloorReset;
       ref_clear <= '0;
+      ref_nlp_enable <= '0;
+      ref_tone_enable <= '0;
+      for (int a = `MH_REG_DTD_GEIGEL; a <= `MH_REG_TONE_SINE; a += 4) begin
+        if (is_tail(12'(a))) ref_tail[a[7:2]] <= tail_reset(12'(a));
+      end
     end else begin
+      if (write_done && is_tail(byte_addr)) begin
+        ref_tail[byte_addr[7:2]] <= s_apb_pwdata & tail_mask(byte_addr);
+      end
       if (write_done) begin
         case (byte_addr)
           `MH_REG_CH_ENABLE: ref_enable <= s_apb_pwdata & ChannelMask;
           `MH_REG_CH_WIDEBAND: ref_wideband <= s_apb_pwdata & ChannelMask;
           `MH_REG_CH_FREEZE: ref_freeze <= s_apb_pwdata & ChannelMask;
           `MH_REG_CH_BYPASS: ref_bypass <= s_apb_pwdata & ChannelMask;
+          `MH_REG_CH_NLP_ENABLE: ref_nlp_enable <= s_apb_pwdata & ChannelMask;
+          `MH_REG_CH_TONE_ENABLE: ref_tone_enable <= s_apb_pwdata & ChannelMask;
           `MH_REG_MU: ref_mu <= s_apb_pwdata[15:0];
           `MH_REG_ALPHA: ref_ka <= s_apb_pwdata[15:0];
           `MH_REG_DELTA: ref_delta <= s_apb_pwdata;
@@ -174,6 +274,10 @@ module mh_regs_sva #(
     irq_set[`MH_IRQ_DROP] = drop_sout_valid || drop_rout_valid;
     irq_set[`MH_IRQ_LATE] = late_sout || late_rout;
     irq_set[`MH_IRQ_FRAME] = frame_accept;
+    irq_set[`MH_IRQ_DIVERGE] = dtd_diverge;
+    irq_set[`MH_IRQ_EPC] = dtd_epc;
+    irq_set[`MH_IRQ_TONE_ANSWER] = tone_answer;
+    irq_set[`MH_IRQ_TONE_REVERSAL] = tone_reversal;
 
     underrun_set = '0;
     overrun_set = '0;
@@ -205,10 +309,50 @@ module mh_regs_sva #(
     end
   end
 
+  assign ref_dtd_geigel = ref_tail[`MH_REG_DTD_GEIGEL>>2];
+  assign ref_nlp_gate = ref_tail[`MH_REG_NLP_GATE>>2];
+  assign ref_nlp_ramp = ref_tail[`MH_REG_NLP_RAMP>>2];
+  assign ref_tone_sine = ref_tail[`MH_REG_TONE_SINE>>2];
+
+  // Track the detector statistics and their snapshots
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < 32; c++) begin
+        live_erle[c] <= '0;
+        live_tone[c] <= '0;
+        live_nlp[c] <= '0;
+        snap_erle[c] <= '0;
+        snap_tone[c] <= '0;
+        snap_nlp[c] <= '0;
+      end
+    end else begin
+      if (dtd_stat_valid) live_erle[dtd_stat_channel] <= dtd_stat_erle;
+      if (tone_stat_valid) live_tone[tone_stat_channel] <= tone_stat_tone;
+      if (nlp_stat_valid) live_nlp[nlp_stat_channel] <= nlp_stat_state;
+      if (frame_accept) begin
+        snap_erle <= live_erle;
+        snap_tone <= live_tone;
+        snap_nlp  <= live_nlp;
+      end
+    end
+  end
+
   // Form the expected read-back
+  assign read_channel = byte_addr[9:5];
+  assign read_offset  = {7'd0, byte_addr[4:0]};
+
   always_comb begin
     readback_known = 1'b1;
     readback_value = '0;
+    if (byte_addr >= `MH_REG_CH_BASE && byte_addr < 12'h800) begin
+      case (read_offset)
+        `MH_REG_CH_ERLE: readback_value = snap_erle[read_channel];
+        `MH_REG_CH_TONE: readback_value = 32'(snap_tone[read_channel]);
+        default: readback_known = 1'b0;
+      endcase
+    end else if (is_tail(byte_addr)) begin
+      readback_value = ref_tail[byte_addr[7:2]];
+    end else
     case (byte_addr)
       `MH_REG_ID: readback_value = `MH_ID_VALUE;
       `MH_REG_STATUS: readback_value = {30'd0, engine_busy, ref_pending};
@@ -221,6 +365,10 @@ module mh_regs_sva #(
       `MH_REG_CH_WIDEBAND: readback_value = ref_wideband;
       `MH_REG_CH_FREEZE: readback_value = ref_freeze;
       `MH_REG_CH_BYPASS: readback_value = ref_bypass;
+      `MH_REG_CH_NLP_ENABLE: readback_value = ref_nlp_enable;
+      `MH_REG_CH_TONE_ENABLE: readback_value = ref_tone_enable;
+      `MH_REG_EPC_COUNT: readback_value = epc_count;
+      `MH_REG_DIVERGE_COUNT: readback_value = diverge_count;
       `MH_REG_CH_CLEAR: readback_value = ref_clear;
       `MH_REG_MU: readback_value = {16'd0, ref_mu};
       `MH_REG_ALPHA: readback_value = {16'd0, ref_ka};
@@ -262,6 +410,12 @@ module mh_regs_sva #(
 
   a_error_read_zero :
   assert property (@(posedge clk) read_done && s_apb_pslverr |-> s_apb_prdata == '0);
+
+  a_state_nlp_bits :
+  assert property (@(posedge clk) read_done && !s_apb_pslverr && byte_addr >= `MH_REG_CH_BASE &&
+      read_offset == `MH_REG_CH_STATE |-> s_apb_prdata[`MH_STATE_CNG_FIT:`MH_STATE_NLP_GATE] ==
+      {snap_nlp[read_channel][`MH_NLP_STATE_FIT], snap_nlp[read_channel][`MH_NLP_STATE_GATE]}
+      && s_apb_prdata[31:`MH_CH_STATE_W] == '0);
 
   a_readback :
   assert property (@(posedge clk) read_done && readback_known |-> s_apb_prdata == readback_value)
@@ -356,6 +510,63 @@ module mh_regs_sva #(
   ) && cfg_far_floor == $past(
       ref_far_floor
   ));
+
+  a_tail_active_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !frame_accept |=> $stable(
+      cfg_nlp_enable
+  ) && $stable(
+      cfg_tone_enable
+  ) && $stable(
+      cfg_dtd_geigel
+  ) && $stable(
+      cfg_nlp_gate
+  ) && $stable(
+      cfg_nlp_ramp
+  ) && $stable(
+      cfg_tone_sine
+  ));
+
+  a_tail_active_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_accept |=> cfg_nlp_enable == $past(
+      ref_nlp_enable
+  ) && cfg_tone_enable == $past(
+      ref_tone_enable
+  ) && cfg_dtd_geigel == $past(
+      ref_dtd_geigel
+  ) && cfg_nlp_gate == $past(
+      ref_nlp_gate
+  ) && cfg_nlp_ramp == $past(
+      ref_nlp_ramp
+  ) && cfg_tone_sine == $past(
+      ref_tone_sine
+  ));
+
+  a_tail_active_reset :
+  assert property (@(posedge clk) !rst_n |=>
+      cfg_nlp_enable == '0 && cfg_tone_enable == '0 && cfg_dtd_geigel == `MH_RESET_DTD_GEIGEL &&
+      cfg_nlp_gate == `MH_RESET_NLP_GATE && cfg_nlp_ramp == `MH_RESET_NLP_RAMP &&
+      cfg_tone_sine == `MH_RESET_TONE_SINE);
+
+  // Detector event counters
+  a_epc_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> epc_count == $past(
+      epc_count
+  ) + 32'($past(
+      dtd_epc
+  )));
+
+  a_diverge_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> diverge_count == $past(
+      diverge_count
+  ) + 32'($past(
+      dtd_diverge
+  )));
+
+  c_epc_counted :
+  cover property (@(posedge clk) rst_n && dtd_epc);
+
+  c_tone_reversal :
+  cover property (@(posedge clk) rst_n && tone_reversal);
 
   a_active_reset :
   assert property (@(posedge clk) !rst_n |=>
@@ -454,6 +665,19 @@ bind mh_regs mh_regs_sva #(
     .drop_rout_channel(drop_rout_channel),
     .late_sout(late_sout),
     .late_rout(late_rout),
+    .dtd_epc(dtd_epc),
+    .dtd_diverge(dtd_diverge),
+    .dtd_stat_valid(dtd_stat_valid),
+    .dtd_stat_channel(dtd_stat_channel),
+    .dtd_stat_erle(dtd_stat_erle),
+    .tone_answer(tone_answer),
+    .tone_reversal(tone_reversal),
+    .tone_stat_valid(tone_stat_valid),
+    .tone_stat_channel(tone_stat_channel),
+    .tone_stat_tone(tone_stat_tone),
+    .nlp_stat_valid(nlp_stat_valid),
+    .nlp_stat_channel(nlp_stat_channel),
+    .nlp_stat_state(nlp_stat_state),
     .cfg_enable(cfg_enable),
     .cfg_wideband(cfg_wideband),
     .cfg_freeze(cfg_freeze),
@@ -463,6 +687,12 @@ bind mh_regs mh_regs_sva #(
     .cfg_delta(cfg_delta),
     .cfg_eps(cfg_eps),
     .cfg_far_floor(cfg_far_floor),
+    .cfg_nlp_enable(cfg_nlp_enable),
+    .cfg_tone_enable(cfg_tone_enable),
+    .cfg_dtd_geigel(cfg_dtd_geigel),
+    .cfg_nlp_gate(cfg_nlp_gate),
+    .cfg_nlp_ramp(cfg_nlp_ramp),
+    .cfg_tone_sine(cfg_tone_sine),
     .chan_restart(chan_restart),
     .chan_clear(chan_clear),
     .pending(pending_reg),
@@ -470,5 +700,7 @@ bind mh_regs mh_regs_sva #(
     .irq_enable(irq_enable_reg),
     .underrun_flags(underrun_flags),
     .overrun_flags(overrun_flags),
-    .drop_flags(drop_flags)
+    .drop_flags(drop_flags),
+    .epc_count(epc_count_reg),
+    .diverge_count(diverge_count_reg)
 );

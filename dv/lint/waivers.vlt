@@ -6,6 +6,10 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'rec_sin'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'rec_y'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'rec_max_abs'*"
 
+// The detector, tone and NLP configuration has no reader until those units are
+// instantiated
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'cfg_*"
+
 // The low-priority reciprocal port serves the comfort-noise refit, which this release
 // does not contain, so its results have no reader yet
 lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'lp_recip_*"
