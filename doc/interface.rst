@@ -1264,15 +1264,97 @@ Status and counters
 ~~~~~~~~~~~~~~~~~~~
 
 Interrupt status bits are sticky and write-one-to-clear. FRAME is set by every
-accepted strobe, STROBE_ERR by every ignored one, and the port error bits by the
-events of Sample input ports and Sample output ports. A hardware set and a
-software clear of the same bit in the same cycle leave the bit set. ``irq`` is
-registered and is high in the cycle after any bit of ``IRQ_STATUS & IRQ_ENABLE``
-is set.
+accepted strobe, STROBE_ERR by every ignored one, the port error bits by the
+events of Sample input ports and Sample output ports, and DIVERGE, EPC,
+TONE_ANSWER and TONE_REVERSAL by the detectors. The channel flags in
+``UNDERRUN_FLAGS``, ``OVERRUN_FLAGS`` and ``DROP_FLAGS`` are sticky and
+write-one-to-clear in the same way.
 
 Event counters are free-running, wrap at their width and have no clear.
 Software reads a counter at intervals and takes the difference, which never
 loses or repeats an event. Counters are read live.
+
+Event timing
+^^^^^^^^^^^^
+
+Every register that an event changes (the event's counter, the channel's
+counter, the channel's flag and the ``IRQ_STATUS`` bit) changes at the end of
+one cycle, cycle t + N. Here t is the cycle of the event at the ports and N is
+given in the table. An APB read whose access phase is in cycle t + N or earlier
+returns the value before the event, and a read in cycle t + N + 1 or later
+returns the value after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle t
+     - N
+     - Registers changed
+   * - Strobe accepted
+     - ``frame_strobe`` high (T0 - 1)
+     - 1
+     - ``FRAME_COUNT``, ``IRQ_STATUS.FRAME``
+   * - Strobe ignored
+     - ``frame_strobe`` high (T0 - 1)
+     - 1
+     - ``STROBE_ERR_COUNT``, ``IRQ_STATUS.STROBE_ERR``
+   * - Duplicate beat (overrun)
+     - The beat's handshake
+     - 1
+     - ``CH_OVERRUN_COUNT``, ``OVERRUN_FLAGS``, ``IRQ_STATUS.OVERRUN``
+   * - Beat for a channel at or above ``NUM_CHANNELS``
+     - The beat's handshake
+     - 1
+     - ``PROTOCOL_COUNT``, ``IRQ_STATUS.PROTOCOL``
+   * - Missing sample (underrun)
+     - ``frame_strobe`` high for the accepted strobe whose swap sorts it
+     - 2
+     - ``CH_UNDERRUN_COUNT``, ``UNDERRUN_FLAGS``, ``IRQ_STATUS.UNDERRUN``
+   * - Unexpected entry
+     - ``frame_strobe`` high for the accepted strobe whose swap sorts it
+     - 2
+     - ``PROTOCOL_COUNT``, ``IRQ_STATUS.PROTOCOL``
+   * - Output sample dropped
+     - ``slot(c, s) - 1``, the cycle in which the entry is examined
+     - 1
+     - ``CH_DROP_COUNT``, ``DROP_FLAGS``, ``IRQ_STATUS.DROP``
+   * - Late handshake
+     - The late handshake
+     - 1
+     - ``LATE_SOUT_COUNT`` or ``LATE_ROUT_COUNT``, ``IRQ_STATUS.LATE``
+
+Events whose registers change at the end of the same cycle all take effect,
+and a counter then increases by their total. For example, beats for an illegal
+channel on both streams in cycle T0 of an accepted strobe that also finds an
+unexpected entry increase ``PROTOCOL_COUNT`` by three at the end of T0 + 1.
+
+A write to ``IRQ_STATUS`` or to a flag register takes effect at the end of the
+cycle of its access phase. When it clears a bit that an event sets at the end
+of the same cycle, the bit stays set. A W1C write whose access phase is in
+cycle t + N therefore loses against the event, and one in cycle t + N + 1
+clears the bit.
+
+``irq`` is registered. Outside reset, ``irq`` in cycle c is the OR of
+``IRQ_STATUS & IRQ_ENABLE`` as a read in cycle c - 1 would return them. An
+event whose bit is enabled therefore raises ``irq`` in cycle t + N + 2, and a
+write to ``IRQ_STATUS`` or ``IRQ_ENABLE`` whose access phase is in cycle a
+changes ``irq`` in cycle a + 2 at the earliest.
+
+``FRAME_LOAD`` changes at the end of the engine's first idle cycle of a frame.
+A read of ``STATUS`` in cycle c returns ``ENGINE_BUSY`` = 1 when c is T0 of an
+accepted strobe or any later cycle before that frame's first idle cycle.
+
+The detector events (EPC and DIVERGE from the double-talk detector, TONE_ANSWER
+and TONE_REVERSAL from the tone disabler) are internal, and software sees them
+only through the registers. ``EPC_COUNT``, ``DIVERGE_COUNT`` and the status bit
+change at the end of the cycle of the unit's event pulse. The pulse comes no
+later than the unit's done pulse for the record that declared the event, so the
+registers change no later than the end of cycle ``rec_taken`` + 120 of that
+record, and a read in cycle ``rec_taken`` + 121 or later returns the new value.
+The engine becomes idle only after every done pulse of its frame, so every
+detector event of a frame is in the registers before the frame's first idle
+cycle, and before ``STATUS.ENGINE_BUSY`` reads zero.
 
 Per-channel statistics (``CH_STATE``, ``CH_POWER``, ``CH_L1``, ``CH_ERLE``,
 ``CH_TONE``) are snapshots taken at the end of T0 of each accepted strobe, so a
@@ -1598,9 +1680,12 @@ Requests that meet
      - A write completed in T0-1 takes effect at that strobe, one completed in T0
        at the next.
    * - W1C write against a hardware set of the same bit
-     - The bit stays set.
-   * - Counter read against an increment
-     - The read returns the value before the increment.
+     - The bit stays set when the write's access phase is in cycle t + N of the
+       event.
+   * - Register read against an event
+     - A read whose access phase is in cycle t + N of the event (see Event
+       timing) returns the value before the event, and a read one cycle later
+       returns the value after it.
    * - Snapshot against a statistics update
      - Updates happen only while the engine runs, and the strobe is accepted only
        when it is idle, so they never meet.
@@ -1897,8 +1982,10 @@ are:
        ``tone_reversal``, ``tone_stat_*``, ``nlp_stat_*``
      - every ``cfg_`` bus above
 
-``dtd_stat_valid`` pulses in the cycle of ``dtd_done`` or earlier, and
-``dtd_freeze`` already shows the record's ``dt`` in that cycle.
+``dtd_stat_valid``, ``dtd_epc`` and ``dtd_diverge`` pulse in the cycle of
+``dtd_done`` or earlier, and ``dtd_freeze`` already shows the record's ``dt``
+in that cycle. ``tone_answer`` and ``tone_reversal`` pulse in the cycle of
+``tone_done`` or earlier.
 ``tone_stat_valid`` pulses in the cycle of ``tone_done`` or earlier, and
 ``tone_nlp_off`` and ``tone_disable`` already show the record's flags in the
 cycle of ``tone_done``. ``mh_norm`` pulses ``step_done`` only after both
