@@ -1208,9 +1208,12 @@ Processor timing
 ``mh_nlp`` writes Sout no later than 180 cycles after ``rec_taken`` and has
 finished the record, context writes included, no later than 200 cycles after
 it. The refit of a block is finished, and the processor's busy signal is low,
-no more than 1,000 cycles after the record that closed it. ``nlp_busy`` is one
-of the conditions of the engine's idle state, so every refit ends within the
-frame in which it starts.
+no more than 1,000 cycles after the record that closed it. ``nlp_busy`` rises
+no later than the cycle of ``sout_wr_valid`` for that record. It is one of the
+conditions of the engine's idle state, so every refit ends within the frame in
+which it starts. A rise of ``nlp_busy`` after the frame's first idle cycle is a
+design error, which an assertion checks, and it would be ignored until the next
+accepted strobe.
 
 Performance
 -----------

@@ -54,6 +54,7 @@ module mh_frame #(
     input wire [    `MH_CH_W-1:0] sout_wr_channel,
     input wire                    sout_wr_subframe,
     input wire [`MH_SAMPLE_W-1:0] sout_wr_data,
+    input wire                    nlp_busy,
 
     output wire                          frame_accept,
     output wire                          frame_reject,
@@ -98,10 +99,10 @@ module mh_frame #(
   reg                           half_reg;
   reg                           sort_reg;
   reg                           busy_reg;
+  reg                           running_reg;
   reg  [          PendingW-1:0] sout_pending_reg;
   reg  [          PendingW-1:0] sout_pending_next;
   reg  [       `MH_COUNT_W-1:0] load_count_reg;
-  reg                           load_valid_reg;
   reg                           slot_run_reg;
   reg  [             SlotW-1:0] slot_wait_reg;
   reg  [       `MH_TUSER_W-1:0] slot_entry_reg;
@@ -112,6 +113,7 @@ module mh_frame #(
   wire                          queue_empty;
   wire                          all_ready;
   wire                          finishing;
+  wire                          first_idle;
   wire                          examine;
   wire                          slot_last;
   wire [          `MH_CH_W-1:0] read_channel;
@@ -132,7 +134,7 @@ module mh_frame #(
     end
   end
 
-  assign accept = strobe_reg && !busy_reg && slots_done_reg;
+  assign accept = strobe_reg && (!running_reg || first_idle) && slots_done_reg;
   assign frame_accept = accept;
   assign frame_reject = strobe_reg && !accept;
 
@@ -162,15 +164,21 @@ module mh_frame #(
   end
 
   // Wait for the last step scalars too, so no statistics update meets the snapshot
-  assign finishing = busy_reg && queue_empty && all_ready &&
-      sout_pending_next == {PendingW{1'b0}};
+  assign finishing  = busy_reg && queue_empty && all_ready && sout_pending_next == {PendingW{1'b0}};
+
+  // Hold the frame open while a comfort-noise refit runs
+  //
+  // nlp_busy is used in the cycle it is seen, so that the first idle cycle is
+  // the first one with nlp_busy low. Once the frame is idle it is ignored until
+  // the next accepted strobe.
+  assign first_idle = running_reg && !busy_reg && !nlp_busy;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       sout_pending_reg <= {PendingW{1'b0}};
       busy_reg <= 1'b0;
+      running_reg <= 1'b0;
       load_count_reg <= {`MH_COUNT_W{1'b0}};
-      load_valid_reg <= 1'b0;
     end else begin
       sout_pending_reg <= sout_pending_next;
       if (accept) begin
@@ -179,16 +187,20 @@ module mh_frame #(
         busy_reg <= 1'b0;
       end
       if (accept) begin
+        running_reg <= 1'b1;
+      end else if (first_idle) begin
+        running_reg <= 1'b0;
+      end
+      if (accept) begin
         load_count_reg <= LoadOne;
-      end else if (busy_reg && load_count_reg != LoadMax) begin
+      end else if (running_reg && load_count_reg != LoadMax) begin
         load_count_reg <= load_count_reg + LoadOne;
       end
-      load_valid_reg <= finishing;
     end
   end
 
-  assign engine_busy = accept || busy_reg;
-  assign frame_load_valid = load_valid_reg;
+  assign engine_busy = accept || (running_reg && !first_idle);
+  assign frame_load_valid = first_idle;
   assign frame_load = load_count_reg;
 
   // Run the slot timer

@@ -204,6 +204,7 @@ module mh_lec #(
       .sout_wr_channel(rec_channel),
       .sout_wr_subframe(rec_subframe),
       .sout_wr_data(rec_sout),
+      .nlp_busy(1'b0),
       .frame_accept(frame_accept),
       .frame_reject(frame_reject),
       .frame_load_valid(frame_load_valid),

@@ -31,10 +31,13 @@ module mh_frame_sva #(
     input logic [4:0] step_done_channel,
     input logic       rec_taken,
     input logic       sout_wr_valid,
+    input logic       nlp_busy,
 
     input logic frame_accept,
     input logic frame_reject,
     input logic engine_busy,
+    input logic frame_load_valid,
+    input logic [15:0] frame_load,
     input logic drop_sout_valid,
     input logic drop_rout_valid,
     input logic late_sout,
@@ -72,6 +75,7 @@ module mh_frame_sva #(
 
   int          since_t0;
   logic        idle;
+  logic        idle_now;
   logic        slots_passed;
   logic        sout_start;
   logic        rout_start;
@@ -81,8 +85,11 @@ module mh_frame_sva #(
   int          frame_jobs;
 
   assign since_t0 = frame_accept ? 0 : since_q;
-  assign idle = !in_frame_q || (sorted_q && started_q == expected_jobs_q && sout_pending_q == 0 &&
-      ready_d_q == ChannelMask);
+  // The first idle cycle follows the last Sout write by one cycle, the last
+  // step_done by two, and is the first cycle with nlp_busy low
+  assign idle_now = in_frame_q && sorted_q && started_q == expected_jobs_q && sout_pending_q == 0 &&
+      ready_d_q == ChannelMask && !nlp_busy;
+  assign idle = !in_frame_q || idle_now;
   assign slots_passed = !accepted_q || since_q > LastSlot;
   assign sout_start = m_sout_tvalid && !sout_hold_q;
   assign rout_start = m_rout_tvalid && !rout_hold_q;
@@ -144,6 +151,7 @@ module mh_frame_sva #(
 
       sout_pending_q <= sout_pending_q + int'(job_valid) - int'(sout_wr_valid);
 
+      if (idle_now) in_frame_q <= 1'b0;
       if (frame_accept) begin
         accepted_q <= 1'b1;
         in_frame_q <= 1'b1;
@@ -217,6 +225,23 @@ module mh_frame_sva #(
 
   a_engine_busy :
   assert property (@(posedge clk) disable iff (!rst_n) engine_busy == (frame_accept || !idle));
+
+  // Frame load at the first idle cycle
+  a_frame_load_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_load_valid == idle_now);
+
+  a_frame_load_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_load_valid |-> int'(frame_load) == ((since_q < 65535) ? since_q : 65535));
+
+  // A refit starts only while the engine runs
+  a_nlp_busy_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(nlp_busy) && nlp_busy |-> engine_busy);
+
+  c_idle_waits_refit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_frame_q && nlp_busy && sout_pending_q == 0 && ready_d_q == ChannelMask
+          && sorted_q && started_q == expected_jobs_q);
 
   // Job start rules
   a_job_parity :
@@ -296,9 +321,12 @@ bind mh_frame mh_frame_sva #(
     .step_done_channel(step_done_channel),
     .rec_taken(rec_taken),
     .sout_wr_valid(sout_wr_valid),
+    .nlp_busy(nlp_busy),
     .frame_accept(frame_accept),
     .frame_reject(frame_reject),
     .engine_busy(engine_busy),
+    .frame_load_valid(frame_load_valid),
+    .frame_load(frame_load),
     .drop_sout_valid(drop_sout_valid),
     .drop_rout_valid(drop_rout_valid),
     .late_sout(late_sout),

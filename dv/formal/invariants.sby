@@ -30,8 +30,8 @@ writes: read_slang -D CHECK_WRITES -f files.f
 writes_wide: read_slang -D CHECK_WRITES -G MAX_TAPS=32 -f files.f
 banks: read_slang -D CHECK_BANKS -f files.f
 banks_wide: read_slang -D CHECK_BANKS -G MAX_TAPS=32 -f files.f
-progress: read_slang -D CHECK_PROGRESS -G RECORD_WAIT=4 -G STEP_WAIT=8 -f files.f
-cover: read_slang -D CHECK_SLOTS -D CHECK_WRITES -D CHECK_PROGRESS -G RECORD_WAIT=4 -G STEP_WAIT=8 -f files.f
+progress: read_slang -D CHECK_PROGRESS -G RECORD_WAIT=4 -G STEP_WAIT=8 -G SOUT_WAIT=4 -G BUSY_WAIT=4 -f files.f
+cover: read_slang -D CHECK_SLOTS -D CHECK_WRITES -D CHECK_PROGRESS -G RECORD_WAIT=4 -G STEP_WAIT=8 -G SOUT_WAIT=4 -G BUSY_WAIT=4 -f files.f
 cover_wide: read_slang -D CHECK_BANKS -D COVER_OVERLAP -G MAX_TAPS=32 -f files.f
 prep -top mh_formal_top
 

@@ -11,6 +11,10 @@ module mh_formal_top #(
     parameter integer STEP_WAIT = 0,
     // Latest rec_ready after rec_valid rises, in cycles, or 0 for no limit
     parameter integer RECORD_WAIT = 0,
+    // Latest sout_wr_valid after the record is taken, in cycles, or 0 for no limit
+    parameter integer SOUT_WAIT = 0,
+    // Longest run of nlp_busy, in cycles, or 0 for any run starting anywhere
+    parameter integer BUSY_WAIT = 0,
     // Longest pass from job_valid to rec_taken, and longest gap between passes
     parameter integer PASS_BOUND = 22,
     parameter integer GAP_BOUND = 10
@@ -37,6 +41,9 @@ module mh_formal_top #(
     input wire                        tail_step_disable,
     input wire                        tail_step_done,
     input wire [        `MH_CH_W-1:0] tail_step_done_channel,
+    input wire                        tail_sout_wr_valid,
+    input wire [    `MH_SAMPLE_W-1:0] tail_sout_wr_data,
+    input wire                        tail_nlp_busy,
     input wire [`MH_MAX_CHANNELS-1:0] shadow_enable,
     input wire [`MH_MAX_CHANNELS-1:0] shadow_wideband,
     input wire [`MH_MAX_CHANNELS-1:0] restart_choice
@@ -52,6 +59,10 @@ module mh_formal_top #(
   localparam integer RecordW = $clog2(RECORD_WAIT + 2);
   localparam [StepW-1:0] StepLast = STEP_WAIT - 1;
   localparam [RecordW-1:0] RecordLast = RECORD_WAIT - 1;
+  localparam integer SoutW = $clog2(SOUT_WAIT + 2);
+  localparam integer BusyW = $clog2(BUSY_WAIT + 2);
+  localparam [SoutW-1:0] SoutLast = SOUT_WAIT - 1;
+  localparam [BusyW-1:0] BusyLast = BUSY_WAIT;
 
   // Start from reset
   reg initial_reg = 1'b1;
@@ -213,6 +224,96 @@ module mh_formal_top #(
     end
   endgenerate
 
+  // Owe one Sout for the record in progress
+  //
+  // The processor takes one record at a time, so no record is taken while its
+  // Sout is owed, and the Sout carries the channel and subframe of that record.
+  reg                sout_owed_reg;
+  reg [`MH_CH_W-1:0] sout_channel_reg;
+  reg                sout_subframe_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sout_owed_reg <= 1'b0;
+      sout_channel_reg <= {`MH_CH_W{1'b0}};
+      sout_subframe_reg <= 1'b0;
+    end else if (rec_taken) begin
+      sout_owed_reg <= 1'b1;
+      sout_channel_reg <= rec_channel;
+      sout_subframe_reg <= rec_subframe;
+    end else if (tail_sout_wr_valid) begin
+      sout_owed_reg <= 1'b0;
+    end
+  end
+
+  always @* begin
+    if (rst_n && tail_sout_wr_valid) begin
+      assume (sout_owed_reg);
+    end
+    if (rst_n && sout_owed_reg) begin
+      assume (!tail_rec_ready);
+    end
+  end
+
+  // Bound the Sout delay
+  generate
+    if (SOUT_WAIT > 0) begin : g_sout_wait
+      reg [SoutW-1:0] age_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || !sout_owed_reg || tail_sout_wr_valid) begin
+          age_reg <= {SoutW{1'b0}};
+        end else begin
+          age_reg <= age_reg + 1'b1;
+        end
+      end
+
+      always @* begin
+        if (rst_n && sout_owed_reg && age_reg == SoutLast) begin
+          assume (tail_sout_wr_valid);
+        end
+      end
+    end
+  endgenerate
+
+  // Start a refit only with a record and bound its length
+  generate
+    if (BUSY_WAIT > 0) begin : g_busy_wait
+      reg busy_last_reg;
+      reg [BusyW-1:0] busy_age_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          busy_last_reg <= 1'b0;
+          busy_age_reg  <= {BusyW{1'b0}};
+        end else begin
+          busy_last_reg <= tail_nlp_busy;
+          if (!tail_nlp_busy) begin
+            busy_age_reg <= {BusyW{1'b0}};
+          end else begin
+            busy_age_reg <= busy_age_reg + 1'b1;
+          end
+        end
+      end
+
+      always @* begin
+        if (rst_n && tail_nlp_busy && !busy_last_reg) begin
+          assume (sout_owed_reg);
+        end
+        if (rst_n && busy_age_reg == BusyLast) begin
+          assume (!tail_nlp_busy);
+        end
+      end
+
+      // Reach a first idle cycle that waited for the refit
+      always @* begin
+        if (rst_n) begin
+          cover (frame_load_valid && busy_last_reg);
+        end
+      end
+    end
+  endgenerate
+
   // Bound the record wait
   generate
     if (RECORD_WAIT > 0) begin : g_record_wait
@@ -271,10 +372,11 @@ module mh_formal_top #(
       .step_done(tail_step_done),
       .step_done_channel(tail_step_done_channel),
       .rec_taken(rec_taken),
-      .sout_wr_valid(rec_taken),
-      .sout_wr_channel(rec_channel),
-      .sout_wr_subframe(rec_subframe),
-      .sout_wr_data(rec_sout),
+      .sout_wr_valid(tail_sout_wr_valid),
+      .sout_wr_channel(sout_channel_reg),
+      .sout_wr_subframe(sout_subframe_reg),
+      .sout_wr_data(tail_sout_wr_data),
+      .nlp_busy(tail_nlp_busy),
       .frame_accept(frame_accept),
       .frame_reject(frame_reject),
       .frame_load_valid(frame_load_valid),
