@@ -17,6 +17,19 @@ if [ "${1:-}" = --one ]; then
     echo "$id GONE"
     exit 0
   fi
+  # Prove an equivalent mutant with eqy instead of running its test
+  proof=dv/mutants/$id.eqy
+  if [ -f "$proof" ]; then
+    sed -e "s|@GOLD@|$(realpath rtl)|g" -e "s|@GATE@|$(realpath "$dir/rtl")|g" "$proof" > "$dir/$id.eqy"
+    if TMPDIR=/tmp eqy -j 2 -f "$dir/$id.eqy" -d "$dir/eqy" > "$dir/eqy.log" 2>&1 \
+      && grep -q "DONE (PASS" "$dir/eqy.log"; then
+      echo "$id EQUIVALENT"
+    else
+      echo "$id SURVIVED"
+    fi
+    exit 0
+  fi
+
   name=${test%@*}
   config=${test#*@}
   case $config in
@@ -58,6 +71,7 @@ while read -r id verdict; do
   reason=$(grep "^$id " "$waivers" 2>/dev/null | cut -d' ' -f2-)
   case $verdict in
     KILLED) echo "$id killed" ;;
+    EQUIVALENT) echo "$id proved equivalent by eqy ($id.eqy)" ;;
     GONE | NOBUILD) echo "$id $verdict (row leaves the table)" ;;
     SURVIVED | HANG)
       if [ -n "$reason" ]; then
@@ -70,5 +84,5 @@ while read -r id verdict; do
     *) echo "$id $verdict"; status=1 ;;
   esac
 done < "$build/results.txt"
-echo "mutants: $(grep -c KILLED "$build/results.txt") killed of $rows"
+echo "mutants: $(grep -c KILLED "$build/results.txt") killed and $(grep -c EQUIVALENT "$build/results.txt") proved equivalent of $rows"
 exit $status
