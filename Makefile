@@ -7,7 +7,7 @@ PYTHON ?= python3
 
 RTL_F := rtl/mh_lec.f
 SYN_F := rtl/mh_lec_asap7.f
-MACRO_MODEL := dv/gate/fakeram7_2048x39.v
+MACRO_MODEL := dv/gate/fakeram7_2048x39.v dv/gate/fakeram_256x64.v
 RTL_SRC := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_F))
 WAIVERS := dv/lint/waivers.vlt
 
