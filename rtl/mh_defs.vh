@@ -117,4 +117,15 @@
 `define MH_STATE_DOUBLE_TALK 6
 `define MH_STATE_EPC 7
 
+// Double-talk detector datapath
+`define MH_DTD_POWER_W 47
+`define MH_DTD_PRODUCT_W 32
+`define MH_DTD_SHIFT_W 4
+`define MH_DTD_MANT_W 16
+`define MH_DTD_LEAD_W 6
+`define MH_DTD_LG_W 16
+`define MH_DTD_WORD_W 48
+`define MH_DTD_WORDS 8
+`define MH_DTD_STAT_W 32
+
 `endif

@@ -8,6 +8,9 @@ rtl/mh_recip_seed.v
 rtl/mh_recip.v
 rtl/mh_norm_step.v
 rtl/mh_norm.v
+rtl/mh_dtd_leak.v
+rtl/mh_dtd_mant.v
+rtl/mh_dtd.v
 rtl/mh_frame_in.v
 rtl/mh_frame_seq.v
 rtl/mh_frame_out.v

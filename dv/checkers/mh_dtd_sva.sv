@@ -1,0 +1,229 @@
+// Double-talk detector checker
+
+`include "mh_defs.vh"
+
+module mh_dtd_sva #(
+    parameter integer NUM_CHANNELS = 32,
+    parameter integer ADDR_W = 8
+) (
+    input wire                clk,
+    input wire                rst_n,
+    input wire [        31:0] chan_restart,
+    input wire                rec_taken,
+    input wire [`MH_CH_W-1:0] rec_channel,
+    input wire                rec_missing,
+    input wire                dtd_idle,
+    input wire                dtd_done,
+    input wire [        31:0] dtd_freeze,
+    input wire [        31:0] dtd_boost,
+    input wire                dtd_clear_valid,
+    input wire [`MH_CH_W-1:0] dtd_clear_channel,
+    input wire                dtd_epc,
+    input wire                dtd_diverge,
+    input wire                dtd_stat_valid,
+    input wire [`MH_CH_W-1:0] dtd_stat_channel,
+    input wire                ram_en,
+    input wire                ram_we,
+    input wire [  ADDR_W-1:0] ram_addr
+);
+
+  localparam integer Channels = `MH_MAX_CHANNELS;
+  localparam integer Words = `MH_DTD_WORDS;
+  localparam integer Depth = Words * NUM_CHANNELS;
+  localparam integer WordIndexW = 3;
+  localparam integer AgeW = 8;
+  localparam [AgeW-1:0] DoneLimit = 120;
+  localparam [AgeW-1:0] FinishLimit = 200;
+  localparam [AgeW-1:0] AgeMax = {AgeW{1'b1}};
+  localparam [Channels-1:0] ChannelMask = {Channels{1'b1}} >> (Channels - NUM_CHANNELS);
+
+  integer                channel;
+  integer                word;
+
+  // Record in progress
+  reg                    waiting_done;
+  reg                    waiting_finish;
+  reg     [    AgeW-1:0] done_age;
+  reg     [    AgeW-1:0] finish_age;
+  reg     [`MH_CH_W-1:0] taken_channel;
+  reg                    taken_missing;
+  reg                    stat_seen;
+  reg                    epc_seen;
+  reg                    diverge_seen;
+
+  // Context words written since the channel's last restart
+  reg     [   Depth-1:0] written;
+  wire                   ram_read;
+  wire                   ram_write;
+
+  // Age the record in progress
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_done   <= 1'b0;
+      waiting_finish <= 1'b0;
+      done_age       <= {AgeW{1'b0}};
+      finish_age     <= {AgeW{1'b0}};
+      taken_channel  <= {`MH_CH_W{1'b0}};
+      taken_missing  <= 1'b0;
+      stat_seen      <= 1'b0;
+      epc_seen       <= 1'b0;
+      diverge_seen   <= 1'b0;
+    end else if (rec_taken) begin
+      waiting_done   <= 1'b1;
+      waiting_finish <= 1'b1;
+      done_age       <= 1;
+      finish_age     <= 1;
+      taken_channel  <= rec_channel;
+      taken_missing  <= rec_missing;
+      stat_seen      <= 1'b0;
+      epc_seen       <= 1'b0;
+      diverge_seen   <= 1'b0;
+    end else begin
+      if (dtd_done) begin
+        waiting_done <= 1'b0;
+      end else if (waiting_done && (done_age != AgeMax)) begin
+        done_age <= done_age + 1'b1;
+      end
+      if (dtd_idle) begin
+        waiting_finish <= 1'b0;
+      end else if (waiting_finish && (finish_age != AgeMax)) begin
+        finish_age <= finish_age + 1'b1;
+      end
+      stat_seen    <= stat_seen || dtd_stat_valid;
+      epc_seen     <= epc_seen || dtd_epc;
+      diverge_seen <= diverge_seen || dtd_diverge;
+    end
+  end
+
+  // Track the context words written
+  assign ram_read  = ram_en && !ram_we;
+  assign ram_write = ram_en && ram_we;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written <= {Depth{1'b0}};
+    end else begin
+      if (ram_write) begin
+        written[ram_addr] <= 1'b1;
+      end
+      for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin
+        if (chan_restart[channel]) begin
+          for (word = 0; word < Words; word = word + 1) begin
+            written[channel*Words+word] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Record handshake
+  a_take_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_taken |-> dtd_idle);
+
+  a_busy_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_taken |=> !dtd_idle);
+
+  a_not_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !dtd_idle);
+
+  // Done and finish in time
+  a_done_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting_done |-> (done_age <= DoneLimit));
+
+  a_finish_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting_finish |-> (finish_age <= FinishLimit));
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) dtd_done |-> waiting_done);
+
+  // Statistics in or before the done cycle, once per record
+  a_stat_once :
+  assert property (@(posedge clk) disable iff (!rst_n) dtd_stat_valid |-> (waiting_done && !stat_seen));
+
+  a_stat_by_done :
+  assert property (@(posedge clk) disable iff (!rst_n) dtd_done |-> (stat_seen || dtd_stat_valid));
+
+  a_stat_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) dtd_stat_valid |-> (dtd_stat_channel == taken_channel));
+
+  // Events by done, one cycle wide, and none for a missing record
+  a_epc_once :
+  assert property (@(posedge clk) disable iff (!rst_n) dtd_epc |-> (waiting_done && !epc_seen && !taken_missing));
+
+  a_diverge_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dtd_diverge |-> (waiting_done && !diverge_seen && !taken_missing));
+
+  a_epc_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) dtd_epc |=> !dtd_epc);
+
+  a_diverge_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) dtd_diverge |=> !dtd_diverge);
+
+  a_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) dtd_clear_valid |=> !dtd_clear_valid);
+
+  a_clear_with_diverge :
+  assert property (@(posedge clk) disable iff (!rst_n) dtd_clear_valid == dtd_diverge);
+
+  a_clear_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dtd_clear_valid |-> (dtd_clear_channel == taken_channel));
+
+  // Flags
+  a_flags_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((dtd_freeze | dtd_boost) & ~ChannelMask) == 32'd0);
+
+  a_restart_clears_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((chan_restart & ChannelMask) != 0) |=> (((dtd_freeze | dtd_boost) & $past(
+      chan_restart
+  )) == 32'd0));
+
+  a_missing_keeps_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (waiting_finish && taken_missing && (chan_restart == 32'd0)) |=>
+      ($stable(
+      dtd_freeze
+  ) && $stable(
+      dtd_boost
+  )));
+
+  // Context RAM
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_read |-> written[ram_addr]);
+
+  a_access_own_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_en |-> (waiting_finish && ((ram_addr >> WordIndexW) == taken_channel)));
+
+  a_no_write_when_missing :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_write |-> !taken_missing);
+
+endmodule
+
+bind mh_dtd mh_dtd_sva #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .ADDR_W(AddrW)
+) u_dtd_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .chan_restart(chan_restart),
+    .rec_taken(rec_taken),
+    .rec_channel(rec_channel),
+    .rec_missing(rec_missing),
+    .dtd_idle(dtd_idle),
+    .dtd_done(dtd_done),
+    .dtd_freeze(dtd_freeze),
+    .dtd_boost(dtd_boost),
+    .dtd_clear_valid(dtd_clear_valid),
+    .dtd_clear_channel(dtd_clear_channel),
+    .dtd_epc(dtd_epc),
+    .dtd_diverge(dtd_diverge),
+    .dtd_stat_valid(dtd_stat_valid),
+    .dtd_stat_channel(dtd_stat_channel),
+    .ram_en(ram_en),
+    .ram_we(ram_we),
+    .ram_addr(ram_addr)
+);

@@ -1,0 +1,887 @@
+// Double-talk detector
+
+`include "mh_defs.vh"
+
+module mh_dtd #(
+    parameter integer NUM_CHANNELS = 32
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire [              31:0] chan_restart,
+    input  wire                      rec_taken,
+    input  wire [      `MH_CH_W-1:0] rec_channel,
+    input  wire [  `MH_SAMPLE_W-1:0] rec_rin,
+    input  wire [  `MH_SAMPLE_W-1:0] rec_sin,
+    input  wire [  `MH_SAMPLE_W-1:0] rec_y,
+    input  wire [  `MH_SAMPLE_W-1:0] rec_e,
+    input  wire [  `MH_SAMPLE_W-1:0] rec_max_abs,
+    input  wire                      rec_missing,
+    input  wire [    `MH_MODE_W-1:0] rec_mode,
+    input  wire                      norm_far_valid,
+    input  wire                      norm_far_active,
+    input  wire [              31:0] cfg_dtd_geigel,
+    input  wire [              31:0] cfg_dtd_ncc,
+    input  wire [              31:0] cfg_epc_detect,
+    input  wire [              31:0] cfg_epc_boost,
+    input  wire [              31:0] cfg_diverge,
+    output wire                      dtd_idle,
+    output wire                      dtd_done,
+    output wire [              31:0] dtd_freeze,
+    output wire [              31:0] dtd_boost,
+    output wire                      dtd_clear_valid,
+    output wire [      `MH_CH_W-1:0] dtd_clear_channel,
+    output wire                      dtd_epc,
+    output wire                      dtd_diverge,
+    output wire                      dtd_stat_valid,
+    output wire [      `MH_CH_W-1:0] dtd_stat_channel,
+    output wire [`MH_DTD_STAT_W-1:0] dtd_stat_erle
+);
+
+  localparam integer Channels = `MH_MAX_CHANNELS;
+  localparam integer ChW = `MH_CH_W;
+  localparam integer SampleW = `MH_SAMPLE_W;
+  localparam integer ModeW = `MH_MODE_W;
+  localparam integer PowerW = `MH_DTD_POWER_W;
+  localparam integer ProductW = `MH_DTD_PRODUCT_W;
+  localparam integer ShiftW = `MH_DTD_SHIFT_W;
+  localparam integer MantW = `MH_DTD_MANT_W;
+  localparam integer LeadW = `MH_DTD_LEAD_W;
+  localparam integer LgW = `MH_DTD_LG_W;
+  localparam integer WordW = `MH_DTD_WORD_W;
+  localparam integer Words = `MH_DTD_WORDS;
+  localparam integer StatW = `MH_DTD_STAT_W;
+  localparam integer FieldW = 16;
+  localparam integer Depth = Words * NUM_CHANNELS;
+  localparam integer AddrW = $clog2(Depth);
+  localparam integer WordIndexW = 3;
+  localparam integer ChAddrW = AddrW - WordIndexW;
+  localparam [Channels-1:0] ChannelMask = {Channels{1'b1}} >> (Channels - NUM_CHANNELS);
+
+  // Configuration fields
+  localparam integer NccShiftLsb = 16;
+  localparam integer NccTrackLsb = 20;
+  localparam integer HighLsb = 16;
+
+  // Multiplier and NCC widths
+  localparam integer MulW = MantW + 1;
+  localparam integer MulPW = 2 * MulW;
+  localparam integer RhsW = 48;
+  localparam integer AlignW = RhsW + 1;
+  localparam integer KW = 9;
+  localparam integer RightW = 6;
+  localparam integer DbW = MulPW - FieldW;
+  localparam signed [KW-1:0] KBase = 16;
+  localparam signed [KW-1:0] KLeftLimit = 18;
+  localparam signed [KW-1:0] KRightLimit = -32;
+  localparam [RightW-1:0] RightMax = 6'd32;
+  localparam [MulW-1:0] DbScale = 17'd49321;
+  localparam [MulPW-1:0] DbRound = 34'h0_0000_8000;
+  localparam signed [DbW-1:0] DbMax = 18'sd32767;
+  localparam signed [DbW-1:0] DbMin = -18'sd32768;
+  localparam [FieldW-1:0] PeakNone = 16'h8000;
+  localparam [FieldW-1:0] CountMax = 16'hFFFF;
+
+  // Pipeline latencies of the shared datapath
+  localparam integer StepW = 6;
+  localparam [StepW-1:0] ReadLatency = 6'd1;
+  localparam [StepW-1:0] MulLatency = 6'd2;
+  localparam [StepW-1:0] LeakLatency = 6'd3;
+  localparam [StepW-1:0] MantLatency = 6'd2;
+  localparam [StepW-1:0] LgLatency = 6'd3;
+  localparam [StepW-1:0] StepWords = Words[StepW-1:0];
+
+  // Sequence steps
+  // Steps count from the cycle after rec_taken. Each result is read in the
+  // step of its issue plus the latency of its pipe, and the multiplier takes
+  // one operand pair per step.
+  localparam [StepW-1:0] StepRead = 6'd0;
+  localparam [StepW-1:0] StepLoadPd = StepRead + ReadLatency;
+  localparam [StepW-1:0] StepLoadPy = StepLoadPd + 6'd1;
+  localparam [StepW-1:0] StepLoadPyd = StepLoadPd + 6'd2;
+  localparam [StepW-1:0] StepLoadPx = StepLoadPd + 6'd3;
+  localparam [StepW-1:0] StepLoadPds = StepLoadPd + 6'd4;
+  localparam [StepW-1:0] StepLoadPes = StepLoadPd + 6'd5;
+  localparam [StepW-1:0] StepLoadRuns = StepLoadPd + 6'd6;
+  localparam [StepW-1:0] StepLoadBoost = StepLoadPd + 6'd7;
+  localparam [StepW-1:0] StepMulDd = 6'd0;
+  localparam [StepW-1:0] StepMulYy = 6'd1;
+  localparam [StepW-1:0] StepMulYd = 6'd2;
+  localparam [StepW-1:0] StepMulXx = 6'd3;
+  localparam [StepW-1:0] StepMulDs = 6'd4;
+  localparam [StepW-1:0] StepMulEe = 6'd5;
+  localparam [StepW-1:0] StepMulTheta = 6'd6;
+  localparam [StepW-1:0] StepLeakPd = StepMulDd + MulLatency;
+  localparam [StepW-1:0] StepLeakPy = StepMulYy + MulLatency;
+  localparam [StepW-1:0] StepLeakPyd = StepMulYd + MulLatency;
+  localparam [StepW-1:0] StepLeakPx = StepMulXx + MulLatency;
+  localparam [StepW-1:0] StepLeakPds = StepMulDs + MulLatency;
+  localparam [StepW-1:0] StepLeakPes = StepMulEe + MulLatency;
+  localparam [StepW-1:0] StepMantPd = StepLeakPd + LeakLatency;
+  localparam [StepW-1:0] StepMantPy = StepLeakPy + LeakLatency;
+  localparam [StepW-1:0] StepAbs = StepLeakPyd + LeakLatency;
+  localparam [StepW-1:0] StepPxOut = StepLeakPx + LeakLatency;
+  localparam [StepW-1:0] StepPdsOut = StepLeakPds + LeakLatency;
+  localparam [StepW-1:0] StepPesOut = StepLeakPes + LeakLatency;
+  localparam [StepW-1:0] StepMantA = StepAbs + 6'd1;
+  localparam [StepW-1:0] StepMdOut = StepMantPd + MantLatency;
+  localparam [StepW-1:0] StepMyOut = StepMantPy + MantLatency;
+  localparam [StepW-1:0] StepMaOut = StepMantA + MantLatency;
+  localparam [StepW-1:0] StepHit = StepMulTheta + MulLatency;
+  localparam [StepW-1:0] StepMulT2 = StepMantPd + MantLatency + 6'd1;
+  localparam [StepW-1:0] StepTm = StepMulT2 + MulLatency;
+  localparam [StepW-1:0] StepMulMa = StepMantA + MantLatency + 6'd1;
+  localparam [StepW-1:0] StepK = StepMulMa;
+  localparam [StepW-1:0] StepMulHigh = StepMulMa + 6'd1;
+  localparam [StepW-1:0] StepMulLow = StepMulHigh + 6'd1;
+  localparam [StepW-1:0] StepLhs = StepMulMa + MulLatency;
+  localparam [StepW-1:0] StepRhsHigh = StepMulHigh + MulLatency;
+  localparam [StepW-1:0] StepRhs = StepMulLow + MulLatency;
+  localparam [StepW-1:0] StepAlign = StepRhs;
+  localparam [StepW-1:0] StepCompare = StepAlign + 6'd1;
+  localparam [StepW-1:0] StepDecide = StepCompare + 6'd1;
+  localparam [StepW-1:0] StepTrack = StepDecide + 6'd1;
+  localparam [StepW-1:0] StepMantPds = StepTrack + 6'd1;
+  localparam [StepW-1:0] StepMantPes = StepMantPds + 6'd1;
+  localparam [StepW-1:0] StepMantPx = StepMantPes + 6'd1;
+  localparam [StepW-1:0] StepMulErle = StepMantPes + LgLatency + 6'd1;
+  localparam [StepW-1:0] StepMulErl = StepMantPx + LgLatency + 6'd1;
+  localparam [StepW-1:0] StepErle = StepMulErle + MulLatency;
+  localparam [StepW-1:0] StepErl = StepMulErl + MulLatency;
+  localparam [StepW-1:0] StepLgPds = StepMantPds + LgLatency;
+  localparam [StepW-1:0] StepLgPes = StepMantPes + LgLatency;
+  localparam [StepW-1:0] StepLgPx = StepMantPx + LgLatency;
+  localparam [StepW-1:0] StepPeak = StepErle + 6'd1;
+  localparam [StepW-1:0] StepRuns = StepPeak + 6'd1;
+  localparam [StepW-1:0] StepDeclare = StepRuns + 6'd1;
+  localparam [StepW-1:0] StepFlags = StepDeclare + 6'd1;
+  localparam [StepW-1:0] StepWrite = StepFlags + 6'd1;
+  localparam [StepW-1:0] StepLast = StepWrite + StepWords - 6'd1;
+  localparam [StepW-1:0] StepIdle = {StepW{1'b1}};
+
+  // Context words
+  localparam [WordIndexW-1:0] WordPd = 3'd0;
+  localparam [WordIndexW-1:0] WordPy = 3'd1;
+  localparam [WordIndexW-1:0] WordPyd = 3'd2;
+  localparam [WordIndexW-1:0] WordPx = 3'd3;
+  localparam [WordIndexW-1:0] WordPds = 3'd4;
+  localparam [WordIndexW-1:0] WordPes = 3'd5;
+  localparam [WordIndexW-1:0] WordRuns = 3'd6;
+
+  integer                      channel;
+
+  // Sequencer
+  reg         [     StepW-1:0] step_reg;
+  wire                         busy;
+  wire                         far_ready;
+  wire                         advance;
+  wire                         read_step;
+  wire                         write_step;
+  wire        [WordIndexW-1:0] write_offset;
+  wire        [WordIndexW-1:0] word;
+
+  // Channel flags
+  reg         [  Channels-1:0] fresh_reg;
+  reg         [  Channels-1:0] dt_flag_reg;
+  reg         [  Channels-1:0] boost_flag_reg;
+
+  // Record and configuration
+  reg         [       ChW-1:0] channel_reg;
+  reg         [   SampleW-1:0] rin_reg;
+  reg         [   SampleW-1:0] sin_reg;
+  reg         [   SampleW-1:0] y_reg;
+  reg         [   SampleW-1:0] e_reg;
+  reg         [   SampleW-1:0] max_abs_reg;
+  reg                          missing_reg;
+  reg         [     ModeW-1:0] mode_reg;
+  reg                          fresh_record_reg;
+  reg         [    FieldW-1:0] theta_reg;
+  reg         [    FieldW-1:0] hangover_reg;
+  reg         [    FieldW-1:0] ncc_t2_reg;
+  reg         [    ShiftW-1:0] smooth_reg;
+  reg         [    ShiftW-1:0] track_shift_reg;
+  reg         [    FieldW-1:0] drop_reg;
+  reg         [    FieldW-1:0] hold_reg;
+  reg         [    FieldW-1:0] boost_time_reg;
+  reg         [    FieldW-1:0] limit_reg;
+  reg         [    FieldW-1:0] diverge_time_reg;
+
+  // Restart and far-end activity of the record
+  reg                          restart_seen_reg;
+  reg                          far_seen_reg;
+  reg                          far_reg;
+  wire                         far_now;
+  wire                         restarted;
+  wire                         commit;
+
+  // Context
+  reg         [    PowerW-1:0] pd_reg;
+  reg         [    PowerW-1:0] py_reg;
+  reg         [    PowerW-1:0] pyd_reg;
+  reg         [    PowerW-1:0] px_reg;
+  reg         [    PowerW-1:0] pds_reg;
+  reg         [    PowerW-1:0] pes_reg;
+  reg         [    FieldW-1:0] hang_reg;
+  reg         [    FieldW-1:0] peak_reg;
+  reg         [    FieldW-1:0] epc_run_reg;
+  reg         [    FieldW-1:0] div_run_reg;
+  reg         [    FieldW-1:0] boost_reg;
+  reg         [    PowerW-1:0] px_track_reg;
+  reg         [    PowerW-1:0] pds_track_reg;
+  reg         [    PowerW-1:0] pes_track_reg;
+
+  // Context RAM
+  wire                         ram_en;
+  wire                         ram_we;
+  wire        [     AddrW-1:0] ram_addr;
+  reg         [     WordW-1:0] ram_wdata;
+
+  // Bit 47 of the power words and bits [47:32] of word 7 are written as
+  // zero and never read back.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        [     WordW-1:0] ram_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Shared multiplier
+  reg signed  [      MulW-1:0] mul_a_next;
+  reg signed  [      MulW-1:0] mul_b_next;
+  reg signed  [      MulW-1:0] mul_a_reg;
+  reg signed  [      MulW-1:0] mul_b_reg;
+  reg signed  [     MulPW-1:0] mul_p_reg;
+  wire        [  ProductW-1:0] mul_low;
+
+  // Leaky integrator and mantissa pipes
+  reg         [    PowerW-1:0] leak_power;
+  reg         [    ShiftW-1:0] leak_shift;
+  wire        [    PowerW-1:0] leak_out;
+  reg         [    PowerW-1:0] mant_in;
+  wire        [     MantW-1:0] mant_out;
+  wire        [     LeadW-1:0] lead_out;
+  wire                         zero_out;
+  wire        [       LgW-1:0] lg_out;
+
+  // Geigel and NCC
+  reg                          hit_reg;
+  reg         [    PowerW-1:0] abs_pyd_reg;
+  reg         [     MantW-1:0] md_reg;
+  reg         [     MantW-1:0] my_reg;
+  reg         [     MantW-1:0] ma_reg;
+  reg         [     LeadW-1:0] jd_reg;
+  reg         [     LeadW-1:0] jy_reg;
+  reg         [     LeadW-1:0] ja_reg;
+  reg                          pd_zero_reg;
+  reg                          py_zero_reg;
+  reg                          a_zero_reg;
+  reg         [  ProductW-1:0] tm_reg;
+  reg         [  ProductW-1:0] lhs_reg;
+  reg         [  ProductW-1:0] rhs_high_reg;
+  reg         [      RhsW-1:0] rhs_reg;
+  reg signed  [        KW-1:0] k_reg;
+  reg         [    AlignW-1:0] left_reg;
+  reg                          lost_reg;
+  reg                          k_over_reg;
+  reg                          ncc_reg;
+  wire        [    RightW-1:0] right_amount;
+  wire        [  ProductW-1:0] lost_bits;
+  wire        [   SampleW-1:0] sin_abs;
+
+  // Decision and tracking
+  reg                          dt_reg;
+  reg                          track_reg;
+  reg         [       LgW-1:0] lg_pds_reg;
+  reg         [       LgW-1:0] lg_pes_reg;
+  reg         [       LgW-1:0] lg_px_reg;
+  reg         [    FieldW-1:0] erle_reg;
+  reg         [    FieldW-1:0] erl_reg;
+  reg                          epc_reg;
+  reg                          diverge_reg;
+  wire                         decide;
+  wire                         hang_active;
+  wire                         epc_now;
+  wire                         diverge_now;
+  wire        [    FieldW-1:0] db_value;
+  wire signed [    FieldW+1:0] peak_drop;
+
+  // Outputs
+  reg                          done_reg;
+  reg                          stat_valid_reg;
+  reg         [       ChW-1:0] stat_channel_reg;
+  reg         [     StatW-1:0] stat_erle_reg;
+  reg                          epc_pulse_reg;
+  reg                          diverge_pulse_reg;
+
+  // Magnitude of a sample, 2^15 for the most negative one
+  function [SampleW-1:0] magnitude;
+    input [SampleW-1:0] value;
+    begin
+      magnitude = value[SampleW-1] ? (~value + 1'b1) : value;
+    end
+  endfunction
+
+  // Saturating run increment
+  function [FieldW-1:0] run_increment;
+    input [FieldW-1:0] value;
+    begin
+      run_increment = (value == CountMax) ? CountMax : value + 1'b1;
+    end
+  endfunction
+
+  // Round and saturate a dB product to Q8.8
+  // The rounding bits below the result are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [FieldW-1:0] db_round;
+    input [MulPW-1:0] product;
+    reg [MulPW-1:0] rounded;
+    reg signed [DbW-1:0] scaled;
+    begin
+      rounded = product + DbRound;
+      scaled  = $signed(rounded[MulPW-1:FieldW]);
+      if (scaled > DbMax) begin
+        db_round = DbMax[FieldW-1:0];
+      end else if (scaled < DbMin) begin
+        db_round = DbMin[FieldW-1:0];
+      end else begin
+        db_round = scaled[FieldW-1:0];
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Step through the record
+  assign busy = (step_reg != StepIdle);
+  assign far_ready = far_seen_reg || norm_far_valid;
+  assign advance = (step_reg != StepDecide) || far_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_reg <= StepIdle;
+    end else if (rec_taken) begin
+      step_reg <= StepRead;
+    end else if (busy && advance) begin
+      step_reg <= (step_reg == StepLast) ? StepIdle : step_reg + 1'b1;
+    end
+  end
+
+  // Latch the record and its configuration
+  always @(posedge clk) begin
+    if (rec_taken) begin
+      channel_reg      <= rec_channel;
+      rin_reg          <= rec_rin;
+      sin_reg          <= rec_sin;
+      y_reg            <= rec_y;
+      e_reg            <= rec_e;
+      max_abs_reg      <= rec_max_abs;
+      missing_reg      <= rec_missing;
+      mode_reg         <= rec_mode;
+      fresh_record_reg <= fresh_reg[rec_channel] || chan_restart[rec_channel];
+      theta_reg        <= cfg_dtd_geigel[FieldW-1:0];
+      hangover_reg     <= cfg_dtd_geigel[HighLsb+:FieldW];
+      ncc_t2_reg       <= cfg_dtd_ncc[FieldW-1:0];
+      smooth_reg       <= cfg_dtd_ncc[NccShiftLsb+:ShiftW];
+      track_shift_reg  <= cfg_dtd_ncc[NccTrackLsb+:ShiftW];
+      drop_reg         <= cfg_epc_detect[FieldW-1:0];
+      hold_reg         <= cfg_epc_detect[HighLsb+:FieldW];
+      boost_time_reg   <= cfg_epc_boost[HighLsb+:FieldW];
+      limit_reg        <= cfg_diverge[FieldW-1:0];
+      diverge_time_reg <= cfg_diverge[HighLsb+:FieldW];
+    end
+  end
+
+  // Watch for a restart of the channel in progress
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      restart_seen_reg <= 1'b0;
+    end else if (rec_taken) begin
+      restart_seen_reg <= chan_restart[rec_channel];
+    end else if (busy && chan_restart[channel_reg]) begin
+      restart_seen_reg <= 1'b1;
+    end
+  end
+
+  assign restarted = restart_seen_reg || chan_restart[channel_reg];
+  assign commit = !missing_reg && !restarted;
+
+  // Catch the far-end activity from mh_norm
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      far_seen_reg <= 1'b0;
+      far_reg      <= 1'b0;
+    end else if (rec_taken) begin
+      far_seen_reg <= 1'b0;
+    end else if (busy && norm_far_valid) begin
+      far_seen_reg <= 1'b1;
+      far_reg      <= norm_far_active;
+    end
+  end
+
+  assign far_now = norm_far_valid ? norm_far_active : far_reg;
+
+  // Read the context, or skip the reads for a fresh or restarted channel
+  assign read_step = (step_reg < StepRead + StepWords);
+  assign write_step = (step_reg >= StepWrite) && (step_reg <= StepLast);
+  assign write_offset = step_reg[WordIndexW-1:0] - StepWrite[WordIndexW-1:0];
+  assign word = write_step ? write_offset : step_reg[WordIndexW-1:0];
+  assign ram_en = (read_step && !fresh_record_reg && !restarted) || (write_step && commit);
+  assign ram_we = write_step;
+  assign ram_addr = {channel_reg[ChAddrW-1:0], word};
+
+  always @(*) begin
+    case (word)
+      WordPd:   ram_wdata = {1'b0, pd_reg};
+      WordPy:   ram_wdata = {1'b0, py_reg};
+      WordPyd:  ram_wdata = {1'b0, pyd_reg};
+      WordPx:   ram_wdata = {1'b0, px_reg};
+      WordPds:  ram_wdata = {1'b0, pds_reg};
+      WordPes:  ram_wdata = {1'b0, pes_reg};
+      WordRuns: ram_wdata = {epc_run_reg, peak_reg, hang_reg};
+      default:  ram_wdata = {{FieldW{1'b0}}, boost_reg, div_run_reg};
+    endcase
+  end
+
+  mh_ram_sp #(
+      .DEPTH(Depth),
+      .WIDTH(WordW)
+  ) u_context (
+      .clk(clk),
+      .en(ram_en),
+      .we(ram_we),
+      .addr(ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // Select multiplier operands
+  // Operands picked in step t are multiplied in step t+1, and the product is
+  // read from mul_p_reg in step t+2.
+  always @(*) begin
+    mul_a_next = {MulW{1'b0}};
+    mul_b_next = {MulW{1'b0}};
+    case (step_reg)
+      StepMulDd, StepMulDs: begin
+        mul_a_next = {sin_reg[SampleW-1], sin_reg};
+        mul_b_next = {sin_reg[SampleW-1], sin_reg};
+      end
+      StepMulYy: begin
+        mul_a_next = {y_reg[SampleW-1], y_reg};
+        mul_b_next = {y_reg[SampleW-1], y_reg};
+      end
+      StepMulYd: begin
+        mul_a_next = {y_reg[SampleW-1], y_reg};
+        mul_b_next = {sin_reg[SampleW-1], sin_reg};
+      end
+      StepMulXx: begin
+        mul_a_next = {rin_reg[SampleW-1], rin_reg};
+        mul_b_next = {rin_reg[SampleW-1], rin_reg};
+      end
+      StepMulEe: begin
+        mul_a_next = {e_reg[SampleW-1], e_reg};
+        mul_b_next = {e_reg[SampleW-1], e_reg};
+      end
+      StepMulTheta: begin
+        mul_a_next = {1'b0, theta_reg};
+        mul_b_next = {1'b0, max_abs_reg};
+      end
+      StepMulT2: begin
+        mul_a_next = {1'b0, ncc_t2_reg};
+        mul_b_next = {1'b0, md_reg};
+      end
+      StepMulMa: begin
+        mul_a_next = {1'b0, ma_reg};
+        mul_b_next = {1'b0, ma_reg};
+      end
+      StepMulHigh: begin
+        mul_a_next = {1'b0, tm_reg[ProductW-1:FieldW]};
+        mul_b_next = {1'b0, my_reg};
+      end
+      StepMulLow: begin
+        mul_a_next = {1'b0, tm_reg[FieldW-1:0]};
+        mul_b_next = {1'b0, my_reg};
+      end
+      StepMulErle: begin
+        mul_a_next = {1'b0, lg_pds_reg} - {1'b0, lg_pes_reg};
+        mul_b_next = DbScale;
+      end
+      StepMulErl: begin
+        mul_a_next = {1'b0, lg_px_reg} - {1'b0, lg_pds_reg};
+        mul_b_next = DbScale;
+      end
+      default: begin
+        mul_a_next = {MulW{1'b0}};
+        mul_b_next = {MulW{1'b0}};
+      end
+    endcase
+  end
+
+  // Multiply
+  always @(posedge clk) begin
+    mul_a_reg <= mul_a_next;
+    mul_b_reg <= mul_b_next;
+    mul_p_reg <= mul_a_reg * mul_b_reg;
+  end
+
+  assign mul_low = mul_p_reg[ProductW-1:0];
+
+  // Feed the leaky integrator
+  always @(*) begin
+    case (step_reg)
+      StepLeakPd: begin
+        leak_power = pd_reg;
+        leak_shift = smooth_reg;
+      end
+      StepLeakPy: begin
+        leak_power = py_reg;
+        leak_shift = smooth_reg;
+      end
+      StepLeakPyd: begin
+        leak_power = pyd_reg;
+        leak_shift = smooth_reg;
+      end
+      StepLeakPx: begin
+        leak_power = px_reg;
+        leak_shift = track_shift_reg;
+      end
+      StepLeakPds: begin
+        leak_power = pds_reg;
+        leak_shift = track_shift_reg;
+      end
+      default: begin
+        leak_power = pes_reg;
+        leak_shift = track_shift_reg;
+      end
+    endcase
+  end
+
+  mh_dtd_leak u_leak (
+      .clk(clk),
+      .power(leak_power),
+      .product(mul_low),
+      .shift(leak_shift),
+      .power_next(leak_out)
+  );
+
+  // Feed the mantissa and log2 pipe
+  always @(*) begin
+    case (step_reg)
+      StepMantPd, StepMantPy: mant_in = leak_out;
+      StepMantA: mant_in = abs_pyd_reg;
+      StepMantPds: mant_in = pds_reg;
+      StepMantPes: mant_in = pes_reg;
+      StepMantPx: mant_in = px_reg;
+      default: mant_in = {PowerW{1'b0}};
+    endcase
+  end
+
+  mh_dtd_mant u_mant (
+      .clk(clk),
+      .value(mant_in),
+      .mant(mant_out),
+      .lead(lead_out),
+      .zero(zero_out),
+      .lg(lg_out)
+  );
+
+  // Hold the tracking powers until the decision
+  always @(posedge clk) begin
+    if (step_reg == StepPxOut) begin
+      px_track_reg <= leak_out;
+    end
+    if (step_reg == StepPdsOut) begin
+      pds_track_reg <= leak_out;
+    end
+    if (step_reg == StepPesOut) begin
+      pes_track_reg <= leak_out;
+    end
+  end
+
+  // Collect the NCC operands
+  assign sin_abs = magnitude(sin_reg);
+
+  always @(posedge clk) begin
+    if (step_reg == StepAbs) begin
+      abs_pyd_reg <= leak_out[PowerW-1] ? (~leak_out + 1'b1) : leak_out;
+    end
+    if (step_reg == StepMdOut) begin
+      md_reg      <= mant_out;
+      jd_reg      <= lead_out;
+      pd_zero_reg <= zero_out;
+    end
+    if (step_reg == StepMyOut) begin
+      my_reg      <= mant_out;
+      jy_reg      <= lead_out;
+      py_zero_reg <= zero_out;
+    end
+    if (step_reg == StepMaOut) begin
+      ma_reg     <= mant_out;
+      ja_reg     <= lead_out;
+      a_zero_reg <= zero_out;
+    end
+    if (step_reg == StepHit) begin
+      hit_reg <= ({1'b0, sin_abs, {(SampleW - 1) {1'b0}}} >= mul_low);
+    end
+    if (step_reg == StepTm) begin
+      tm_reg <= mul_low;
+    end
+    if (step_reg == StepK) begin
+      k_reg <= KBase + $signed({{(KW - LeadW - 1) {1'b0}}, ja_reg, 1'b0}) -
+          $signed({{(KW - LeadW) {1'b0}}, jd_reg}) - $signed({{(KW - LeadW) {1'b0}}, jy_reg});
+    end
+    if (step_reg == StepLhs) begin
+      lhs_reg <= mul_low;
+    end
+    if (step_reg == StepRhsHigh) begin
+      rhs_high_reg <= mul_low;
+    end
+    if (step_reg == StepRhs) begin
+      rhs_reg <= {rhs_high_reg, {FieldW{1'b0}}} + {{(RhsW - ProductW) {1'b0}}, mul_low};
+    end
+  end
+
+  // Align the two sides of the NCC comparison
+  // A right shift of lhs is exact when no one is shifted out, and otherwise
+  // the comparison becomes strict. Beyond the clamps the outcome no longer
+  // depends on k.
+  assign right_amount = (k_reg <= KRightLimit) ? RightMax : 6'd0 - k_reg[RightW-1:0];
+  assign lost_bits = lhs_reg << (RightMax - right_amount);
+
+  always @(posedge clk) begin
+    if (step_reg == StepAlign) begin
+      k_over_reg <= (k_reg >= KLeftLimit);
+      if (k_reg >= 0) begin
+        left_reg <= {{(AlignW - ProductW) {1'b0}}, lhs_reg} << k_reg[4:0];
+        lost_reg <= 1'b0;
+      end else begin
+        left_reg <= {{(AlignW - ProductW) {1'b0}}, lhs_reg} >> right_amount;
+        lost_reg <= (lost_bits != {ProductW{1'b0}});
+      end
+    end
+    if (step_reg == StepCompare) begin
+      if (a_zero_reg) begin
+        ncc_reg <= 1'b1;
+      end else if (pd_zero_reg || py_zero_reg || k_over_reg) begin
+        ncc_reg <= 1'b0;
+      end else if (lost_reg) begin
+        ncc_reg <= (left_reg < {1'b0, rhs_reg});
+      end else begin
+        ncc_reg <= (left_reg <= {1'b0, rhs_reg});
+      end
+    end
+  end
+
+  // Decide double talk
+  assign decide = (step_reg == StepDecide) && far_ready;
+  assign hang_active = (hang_reg != {FieldW{1'b0}});
+
+  always @(posedge clk) begin
+    if (decide) begin
+      dt_reg    <= far_now && ((hit_reg && ncc_reg) || hang_active);
+      track_reg <= !missing_reg && far_now && (mode_reg == `MH_MODE_ADAPT);
+    end
+    if (step_reg == StepTrack) begin
+      track_reg <= track_reg && !dt_reg;
+    end
+  end
+
+  // Convert the tracking powers to dB
+  assign db_value = db_round(mul_p_reg);
+
+  always @(posedge clk) begin
+    if (step_reg == StepLgPds) begin
+      lg_pds_reg <= lg_out;
+    end
+    if (step_reg == StepLgPes) begin
+      lg_pes_reg <= lg_out;
+    end
+    if (step_reg == StepLgPx) begin
+      lg_px_reg <= lg_out;
+    end
+    if (step_reg == StepErle) begin
+      erle_reg <= db_value;
+    end
+    if (step_reg == StepErl) begin
+      erl_reg <= db_value;
+    end
+  end
+
+  // Find echo-path change and divergence
+  assign peak_drop = $signed(
+      {{2{peak_reg[FieldW-1]}}, peak_reg}
+  ) - $signed(
+      {{2{erle_reg[FieldW-1]}}, erle_reg}
+  );
+  assign epc_now = track_reg && (epc_run_reg != {FieldW{1'b0}}) && (epc_run_reg >= hold_reg);
+  assign diverge_now = track_reg && (div_run_reg != {FieldW{1'b0}}) &&
+      (div_run_reg >= diverge_time_reg);
+
+  always @(posedge clk) begin
+    if (step_reg == StepDeclare) begin
+      epc_reg     <= epc_now;
+      diverge_reg <= diverge_now;
+    end
+  end
+
+  // Update the context in record order
+  always @(posedge clk) begin
+    // Load from the RAM, or the initial context for a fresh channel
+    if (step_reg == StepLoadPd) begin
+      pd_reg <= fresh_record_reg ? {PowerW{1'b0}} : ram_rdata[PowerW-1:0];
+    end
+    if (step_reg == StepLoadPy) begin
+      py_reg <= fresh_record_reg ? {PowerW{1'b0}} : ram_rdata[PowerW-1:0];
+    end
+    if (step_reg == StepLoadPyd) begin
+      pyd_reg <= fresh_record_reg ? {PowerW{1'b0}} : ram_rdata[PowerW-1:0];
+    end
+    if (step_reg == StepLoadPx) begin
+      px_reg <= fresh_record_reg ? {PowerW{1'b0}} : ram_rdata[PowerW-1:0];
+    end
+    if (step_reg == StepLoadPds) begin
+      pds_reg <= fresh_record_reg ? {PowerW{1'b0}} : ram_rdata[PowerW-1:0];
+    end
+    if (step_reg == StepLoadPes) begin
+      pes_reg <= fresh_record_reg ? {PowerW{1'b0}} : ram_rdata[PowerW-1:0];
+    end
+    if (step_reg == StepLoadRuns) begin
+      hang_reg    <= fresh_record_reg ? {FieldW{1'b0}} : ram_rdata[FieldW-1:0];
+      peak_reg    <= fresh_record_reg ? PeakNone : ram_rdata[FieldW+:FieldW];
+      epc_run_reg <= fresh_record_reg ? {FieldW{1'b0}} : ram_rdata[2*FieldW+:FieldW];
+    end
+    if (step_reg == StepLoadBoost) begin
+      div_run_reg <= fresh_record_reg ? {FieldW{1'b0}} : ram_rdata[FieldW-1:0];
+      boost_reg   <= fresh_record_reg ? {FieldW{1'b0}} : ram_rdata[FieldW+:FieldW];
+    end
+
+    // Smooth the detector powers
+    if (step_reg == StepMantPd) begin
+      pd_reg <= leak_out;
+    end
+    if (step_reg == StepMantPy) begin
+      py_reg <= leak_out;
+    end
+    if (step_reg == StepAbs) begin
+      pyd_reg <= leak_out;
+    end
+
+    // Run the hangover
+    if (decide && !missing_reg) begin
+      if (!far_now) begin
+        hang_reg <= {FieldW{1'b0}};
+      end else if (hit_reg && ncc_reg) begin
+        hang_reg <= hangover_reg;
+      end else if (hang_active) begin
+        hang_reg <= hang_reg - 1'b1;
+      end
+    end
+
+    // Count down the raised step, restart after a clear, break runs on double talk
+    if ((step_reg == StepTrack) && !missing_reg) begin
+      if (boost_reg != {FieldW{1'b0}}) begin
+        boost_reg <= boost_reg - 1'b1;
+      end
+      if (mode_reg == `MH_MODE_CLEAR) begin
+        pes_reg  <= pds_reg;
+        peak_reg <= PeakNone;
+      end
+      if ((mode_reg == `MH_MODE_CLEAR) || dt_reg) begin
+        epc_run_reg <= {FieldW{1'b0}};
+        div_run_reg <= {FieldW{1'b0}};
+      end
+      if (track_reg && !dt_reg) begin
+        px_reg  <= px_track_reg;
+        pds_reg <= pds_track_reg;
+        pes_reg <= pes_track_reg;
+      end
+    end
+
+    // Follow the ERLE peak
+    if ((step_reg == StepPeak) && track_reg && ($signed(erle_reg) > $signed(peak_reg))) begin
+      peak_reg <= erle_reg;
+    end
+
+    // Count the runs
+    if ((step_reg == StepRuns) && track_reg) begin
+      epc_run_reg <= (peak_drop > $signed(
+          {2'b00, drop_reg}
+      )) ? run_increment(
+          epc_run_reg
+      ) : {FieldW{1'b0}};
+      div_run_reg <= ($signed(
+          erle_reg
+      ) < $signed(
+          limit_reg
+      )) ? run_increment(
+          div_run_reg
+      ) : {FieldW{1'b0}};
+    end
+
+    // Act on the declarations, divergence last
+    if ((step_reg == StepDeclare) && epc_now) begin
+      boost_reg   <= boost_time_reg;
+      peak_reg    <= erle_reg;
+      epc_run_reg <= {FieldW{1'b0}};
+    end
+    if ((step_reg == StepDeclare) && diverge_now) begin
+      peak_reg    <= PeakNone;
+      epc_run_reg <= {FieldW{1'b0}};
+      div_run_reg <= {FieldW{1'b0}};
+    end
+  end
+
+  // Write the channel flags
+  // A restart in the same cycle wins, so the channel starts fresh.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_reg      <= ChannelMask;
+      dt_flag_reg    <= {Channels{1'b0}};
+      boost_flag_reg <= {Channels{1'b0}};
+    end else begin
+      for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin
+        if (chan_restart[channel]) begin
+          fresh_reg[channel]      <= 1'b1;
+          dt_flag_reg[channel]    <= 1'b0;
+          boost_flag_reg[channel] <= 1'b0;
+        end else if (commit && (channel_reg == channel[ChW-1:0])) begin
+          if (step_reg == StepFlags) begin
+            dt_flag_reg[channel]    <= dt_reg;
+            boost_flag_reg[channel] <= (boost_reg != {FieldW{1'b0}});
+          end
+          if (step_reg == StepLast) begin
+            fresh_reg[channel] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Pulse done, statistics and events
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_reg          <= 1'b0;
+      stat_valid_reg    <= 1'b0;
+      epc_pulse_reg     <= 1'b0;
+      diverge_pulse_reg <= 1'b0;
+      stat_channel_reg  <= {ChW{1'b0}};
+      stat_erle_reg     <= {StatW{1'b0}};
+    end else begin
+      done_reg          <= (step_reg == StepFlags);
+      stat_valid_reg    <= (step_reg == StepFlags);
+      epc_pulse_reg     <= (step_reg == StepFlags) && commit && epc_reg;
+      diverge_pulse_reg <= (step_reg == StepFlags) && commit && diverge_reg;
+      if (step_reg == StepFlags) begin
+        stat_channel_reg <= channel_reg;
+        stat_erle_reg    <= {erl_reg, erle_reg};
+      end
+    end
+  end
+
+  assign dtd_idle = rst_n && !busy;
+  assign dtd_done = done_reg;
+  assign dtd_freeze = dt_flag_reg & ChannelMask;
+  assign dtd_boost = boost_flag_reg & ChannelMask;
+  assign dtd_clear_valid = diverge_pulse_reg;
+  assign dtd_clear_channel = stat_channel_reg;
+  assign dtd_epc = epc_pulse_reg;
+  assign dtd_diverge = diverge_pulse_reg;
+  assign dtd_stat_valid = stat_valid_reg;
+  assign dtd_stat_channel = stat_channel_reg;
+  assign dtd_stat_erle = stat_erle_reg;
+
+endmodule
