@@ -138,6 +138,32 @@ module mh_lec #(
   wire [                31:0] stat_l1;
   wire [     `MH_STATE_W-1:0] stat_state;
 
+  // Double-talk detector
+  wire                        dtd_idle;
+  wire                        dtd_done;
+  wire [                31:0] dtd_freeze;
+  wire [                31:0] dtd_boost;
+  wire                        dtd_clear_valid;
+  wire [        `MH_CH_W-1:0] dtd_clear_channel;
+  wire                        norm_far_valid;
+  wire                        norm_far_active;
+
+  // The register file does not take the detector's events and statistics yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        dtd_epc;
+  wire                        dtd_diverge;
+  wire                        dtd_stat_valid;
+  wire [        `MH_CH_W-1:0] dtd_stat_channel;
+  wire [                31:0] dtd_stat_erle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Detector configuration at its reset values until the register file drives it
+  wire [                31:0] cfg_dtd_geigel = 32'h00C8_4000;
+  wire [                31:0] cfg_dtd_ncc = 32'h0096_C000;
+  wire [                31:0] cfg_epc_detect = 32'h0190_0600;
+  wire [                31:0] cfg_epc_boost = 32'h0640_8000;
+  wire [                31:0] cfg_diverge = 32'h0320_FA00;
+
   // Low-priority reciprocal port, reserved for the comfort-noise refit
   wire                        lp_recip_ready;
   wire                        lp_recip_valid;
@@ -296,6 +322,7 @@ module mh_lec #(
       .cfg_delta(cfg_delta),
       .cfg_eps(cfg_eps),
       .cfg_far_floor(cfg_far_floor),
+      .cfg_epc_boost(cfg_epc_boost),
       .job_valid(job_valid),
       .job_channel(job_channel),
       .step_a(step_a),
@@ -317,6 +344,18 @@ module mh_lec #(
       .rec_missing(rec_missing),
       .rec_mode(rec_mode),
       .rec_disable(rec_disable),
+      .dtd_idle(dtd_idle),
+      .tone_idle(1'b1),
+      .nlp_idle(1'b1),
+      .dtd_done(dtd_done),
+      .tone_done(1'b1),
+      .dtd_freeze(dtd_freeze),
+      .dtd_boost(dtd_boost),
+      .dtd_clear_valid(dtd_clear_valid),
+      .dtd_clear_channel(dtd_clear_channel),
+      .tone_disable(32'd0),
+      .norm_far_valid(norm_far_valid),
+      .norm_far_active(norm_far_active),
       .lp_recip_req(1'b0),
       .lp_recip_in({`MH_RECIP_IN_W{1'b0}}),
       .lp_recip_ready(lp_recip_ready),
@@ -328,6 +367,41 @@ module mh_lec #(
       .stat_power(stat_power),
       .stat_l1(stat_l1),
       .stat_state(stat_state)
+  );
+
+  mh_dtd #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_dtd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chan_restart(chan_restart),
+      .rec_taken(rec_taken),
+      .rec_channel(rec_channel),
+      .rec_rin(rec_rin),
+      .rec_sin(rec_sin),
+      .rec_y(rec_y),
+      .rec_e(rec_e),
+      .rec_max_abs(rec_max_abs),
+      .rec_missing(rec_missing),
+      .rec_mode(rec_mode),
+      .norm_far_valid(norm_far_valid),
+      .norm_far_active(norm_far_active),
+      .cfg_dtd_geigel(cfg_dtd_geigel),
+      .cfg_dtd_ncc(cfg_dtd_ncc),
+      .cfg_epc_detect(cfg_epc_detect),
+      .cfg_epc_boost(cfg_epc_boost),
+      .cfg_diverge(cfg_diverge),
+      .dtd_idle(dtd_idle),
+      .dtd_done(dtd_done),
+      .dtd_freeze(dtd_freeze),
+      .dtd_boost(dtd_boost),
+      .dtd_clear_valid(dtd_clear_valid),
+      .dtd_clear_channel(dtd_clear_channel),
+      .dtd_epc(dtd_epc),
+      .dtd_diverge(dtd_diverge),
+      .dtd_stat_valid(dtd_stat_valid),
+      .dtd_stat_channel(dtd_stat_channel),
+      .dtd_stat_erle(dtd_stat_erle)
   );
 
   mh_regs #(

@@ -17,6 +17,7 @@ module mh_norm #(
     input  wire [                31:0] cfg_delta,
     input  wire [                31:0] cfg_eps,
     input  wire [                31:0] cfg_far_floor,
+    input  wire [                31:0] cfg_epc_boost,
     input  wire                        job_valid,
     input  wire [        `MH_CH_W-1:0] job_channel,
     output wire [    `MH_STEP_A_W-1:0] step_a,
@@ -38,6 +39,18 @@ module mh_norm #(
     input  wire                        rec_missing,
     input  wire [      `MH_MODE_W-1:0] rec_mode,
     input  wire                        rec_disable,
+    input  wire                        dtd_idle,
+    input  wire                        tone_idle,
+    input  wire                        nlp_idle,
+    input  wire                        dtd_done,
+    input  wire                        tone_done,
+    input  wire [                31:0] dtd_freeze,
+    input  wire [                31:0] dtd_boost,
+    input  wire                        dtd_clear_valid,
+    input  wire [        `MH_CH_W-1:0] dtd_clear_channel,
+    input  wire [                31:0] tone_disable,
+    output wire                        norm_far_valid,
+    output wire                        norm_far_active,
     input  wire                        lp_recip_req,
     input  wire [  `MH_RECIP_IN_W-1:0] lp_recip_in,
     output wire                        lp_recip_ready,
@@ -63,6 +76,7 @@ module mh_norm #(
   localparam integer MantW = `MH_RECIP_MANT_W;
   localparam integer ExpW = `MH_RECIP_EXP_W;
   localparam integer StatW = 32;
+  localparam integer MuW = 16;
   localparam [Channels-1:0] ChannelMask = {Channels{1'b1}} >> (Channels - NUM_CHANNELS);
   localparam [ShiftW-1:0] ShiftRestart = {ShiftW{1'b1}};
   localparam TagStep = 1'b0;
@@ -79,6 +93,7 @@ module mh_norm #(
   reg     [        Channels-1:0] clear_pending_reg;
   reg     [        Channels-1:0] clear_pending_next;
   reg     [        Channels-1:0] clear_taken;
+  reg     [        Channels-1:0] clear_diverge;
 
   // Pass decision
   reg     [              AW-1:0] step_a_reg;
@@ -87,6 +102,7 @@ module mh_norm #(
   reg     [           ModeW-1:0] step_mode_reg;
   reg                            step_disable_reg;
   reg     [           ModeW-1:0] mode_next;
+  wire                           job_disable;
   wire                           job_hold;
   wire                           job_pending;
 
@@ -99,6 +115,15 @@ module mh_norm #(
   reg     [           StatW-1:0] l1_quarter_reg;
   reg                            restart_seen_reg;
   wire                           write_back;
+  wire    [             MuW-1:0] mu_epc;
+  wire    [             MuW-1:0] mu_eff;
+
+  // Completion of every tail unit
+  reg                            record_busy_reg;
+  reg                            finish_seen_reg;
+  reg                            dtd_seen_reg;
+  reg                            tone_seen_reg;
+  wire                           complete;
 
   // Step sequencer
   wire                           step_busy;
@@ -107,6 +132,7 @@ module mh_norm #(
   wire                           step_recip_valid;
   wire                           step_finish;
   wire    [         EnergyW-1:0] step_energy;
+  wire                           step_far_valid;
   wire                           step_far_active;
   wire    [           StatW-1:0] step_power;
   wire    [              AW-1:0] step_scalar_a;
@@ -135,7 +161,9 @@ module mh_norm #(
   // Decide the pass mode
   // Disable and freeze both hold the coefficients, so the order of precedence
   // reduces to hold ahead of clear.
-  assign job_hold = cfg_bypass[job_channel] || cfg_freeze[job_channel] || !adapt_reg[job_channel];
+  assign job_disable = cfg_bypass[job_channel] || tone_disable[job_channel];
+  assign job_hold = job_disable || cfg_freeze[job_channel] || dtd_freeze[job_channel] ||
+      !adapt_reg[job_channel];
   assign job_pending = clear_pending_reg[job_channel];
 
   always @(*) begin
@@ -158,7 +186,7 @@ module mh_norm #(
       step_b_reg       <= scalar_b_reg[job_channel*BW+:BW];
       step_shift_reg   <= scalar_shift_reg[job_channel*ShiftW+:ShiftW];
       step_mode_reg    <= mode_next;
-      step_disable_reg <= cfg_bypass[job_channel];
+      step_disable_reg <= job_disable;
     end
   end
 
@@ -170,7 +198,12 @@ module mh_norm #(
     if (job_valid && (mode_next == `MH_MODE_CLEAR)) begin
       clear_taken[job_channel] = 1'b1;
     end
-    clear_pending_next = (clear_pending_reg & ~clear_taken) | ((chan_restart | chan_clear) & ChannelMask);
+    clear_diverge = {Channels{1'b0}};
+    if (dtd_clear_valid) begin
+      clear_diverge[dtd_clear_channel] = 1'b1;
+    end
+    clear_pending_next = (clear_pending_reg & ~clear_taken) |
+        ((chan_restart | chan_clear | clear_diverge) & ChannelMask);
   end
 
   always @(posedge clk) begin
@@ -181,9 +214,37 @@ module mh_norm #(
     end
   end
 
-  // Take a record
-  assign rec_ready = rst_n && !step_busy;
+  // Take a record when every tail unit is idle
+  assign rec_ready = rst_n && !record_busy_reg && dtd_idle && tone_idle && nlp_idle;
   assign take = rec_valid && rec_ready;
+
+  // Wait for the scalars and for the detectors' flags
+  assign complete = record_busy_reg && (step_finish || finish_seen_reg) &&
+      (dtd_done || dtd_seen_reg) && (tone_done || tone_seen_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      record_busy_reg <= 1'b0;
+      finish_seen_reg <= 1'b0;
+      dtd_seen_reg    <= 1'b0;
+      tone_seen_reg   <= 1'b0;
+    end else if (take) begin
+      record_busy_reg <= 1'b1;
+      finish_seen_reg <= 1'b0;
+      dtd_seen_reg    <= 1'b0;
+      tone_seen_reg   <= 1'b0;
+    end else if (complete) begin
+      record_busy_reg <= 1'b0;
+    end else if (record_busy_reg) begin
+      finish_seen_reg <= finish_seen_reg || step_finish;
+      dtd_seen_reg    <= dtd_seen_reg || dtd_done;
+      tone_seen_reg   <= tone_seen_reg || tone_done;
+    end
+  end
+
+  // Raise the step while the detector's flag is set
+  assign mu_epc = cfg_epc_boost[MuW-1:0];
+  assign mu_eff = (dtd_boost[rec_channel] && (mu_epc > cfg_mu)) ? mu_epc : cfg_mu;
 
   always @(posedge clk) begin
     if (take) begin
@@ -223,7 +284,7 @@ module mh_norm #(
       .rec_l1(rec_l1),
       .rec_weighted(rec_weighted),
       .energy_old(energy_reg[rec_channel*EnergyW+:EnergyW]),
-      .cfg_mu(cfg_mu),
+      .cfg_mu(mu_eff),
       .cfg_ka(cfg_ka),
       .cfg_delta(cfg_delta),
       .cfg_eps(cfg_eps),
@@ -236,6 +297,7 @@ module mh_norm #(
       .recip_exp(recip_out_exp),
       .done(step_finish),
       .energy_new(step_energy),
+      .far_valid(step_far_valid),
       .far_active(step_far_active),
       .power(step_power),
       .scalar_a(step_scalar_a),
@@ -298,11 +360,13 @@ module mh_norm #(
   // Report completion and statistics
   always @(*) begin
     state_next = {StateW{1'b0}};
-    state_next[`MH_STATE_CLEAR_PENDING] = clear_pending_reg[channel_reg];
+    state_next[`MH_STATE_CLEAR_PENDING] = clear_pending_next[channel_reg];
     state_next[`MH_STATE_FAR_ACTIVE] = step_far_active;
     state_next[`MH_STATE_MISSING] = missing_reg;
     state_next[`MH_STATE_MODE_LSB+:ModeW] = mode_reg;
     state_next[`MH_STATE_DISABLED] = disable_reg;
+    state_next[`MH_STATE_DOUBLE_TALK] = dtd_freeze[channel_reg];
+    state_next[`MH_STATE_EPC] = dtd_boost[channel_reg];
   end
 
   always @(posedge clk) begin
@@ -310,8 +374,8 @@ module mh_norm #(
       step_done_reg  <= 1'b0;
       stat_valid_reg <= 1'b0;
     end else begin
-      step_done_reg  <= step_finish;
-      stat_valid_reg <= step_finish;
+      step_done_reg  <= complete;
+      stat_valid_reg <= complete;
     end
   end
 
@@ -322,7 +386,7 @@ module mh_norm #(
       stat_power_reg        <= {StatW{1'b0}};
       stat_l1_reg           <= {StatW{1'b0}};
       stat_state_reg        <= {StateW{1'b0}};
-    end else if (step_finish) begin
+    end else if (complete) begin
       step_done_channel_reg <= channel_reg;
       stat_channel_reg <= channel_reg;
       stat_power_reg <= step_power;
@@ -331,6 +395,8 @@ module mh_norm #(
     end
   end
 
+  assign norm_far_valid = step_far_valid;
+  assign norm_far_active = step_far_active;
   assign step_a = step_a_reg;
   assign step_b = step_b_reg;
   assign step_shift = step_shift_reg;

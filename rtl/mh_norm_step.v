@@ -28,6 +28,7 @@ module mh_norm_step #(
     input  wire [ `MH_RECIP_EXP_W-1:0] recip_exp,
     output wire                        done,
     output wire [    `MH_ENERGY_W-1:0] energy_new,
+    output wire                        far_valid,
     output wire                        far_active,
     output wire [                31:0] power,
     output wire [    `MH_STEP_A_W-1:0] scalar_a,
@@ -162,6 +163,7 @@ module mh_norm_step #(
   // Energy and term1
   reg        [        EnergyW-1:0] energy_sum_reg;
   reg        [        EnergyW-1:0] energy_new_reg;
+  reg                              far_valid_reg;
   reg                              far_active_reg;
   reg        [         PowerW-1:0] power_reg;
   reg        [       ProdLowW-1:0] prod_low_reg;
@@ -410,6 +412,15 @@ module mh_norm_step #(
     end
   end
 
+  // Announce the far-end activity
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      far_valid_reg <= 1'b0;
+    end else begin
+      far_valid_reg <= (step_reg == StepMuKb);
+    end
+  end
+
   // Form term1 from KA * E
   // The 57-bit product is taken as two partial products so that no stage
   // adds more than 34 bits.
@@ -565,6 +576,7 @@ module mh_norm_step #(
 
   assign done = (step_reg == StepDone);
   assign energy_new = energy_new_reg;
+  assign far_valid = far_valid_reg;
   assign far_active = far_active_reg;
   assign power = power_reg;
   assign scalar_a = a_value_reg;

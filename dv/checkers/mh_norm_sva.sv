@@ -27,7 +27,17 @@ module mh_norm_sva #(
     input wire [  `MH_CH_W-1:0] stat_channel,
     input wire [          31:0] stat_power,
     input wire [          31:0] adapt,
-    input wire                  step_recip_req
+    input wire                  step_recip_req,
+    input wire                  dtd_idle,
+    input wire                  tone_idle,
+    input wire                  nlp_idle,
+    input wire                  dtd_done,
+    input wire                  tone_done,
+    input wire [          31:0] dtd_freeze,
+    input wire                  dtd_clear_valid,
+    input wire [  `MH_CH_W-1:0] dtd_clear_channel,
+    input wire [          31:0] tone_disable,
+    input wire                  norm_far_valid
 );
 
   localparam integer Channels = `MH_MAX_CHANNELS;
@@ -35,6 +45,7 @@ module mh_norm_sva #(
   localparam integer AgeW = 8;
   localparam [AgeW-1:0] DoneLimit = 128;
   localparam [AgeW-1:0] IdleLimit = 200;
+  localparam [AgeW-1:0] FarLimit = 16;
   localparam [AgeW-1:0] AgeMax = {AgeW{1'b1}};
   localparam [31:0] PowerMax = 32'h4000_0000;
   localparam [Channels-1:0] ChannelMask = {Channels{1'b1}} >> (Channels - NUM_CHANNELS);
@@ -43,6 +54,7 @@ module mh_norm_sva #(
   // Clear-pending flags modelled outside the unit
   reg  [  Channels-1:0] pending_model;
   reg  [  Channels-1:0] pending_cleared;
+  reg  [  Channels-1:0] pending_diverge;
   wire                  look_hold;
   wire                  look_pending;
 
@@ -60,13 +72,17 @@ module mh_norm_sva #(
   reg  [      AgeW-1:0] done_age;
   reg  [      AgeW-1:0] idle_age;
   reg  [  `MH_CH_W-1:0] taken_channel;
+  reg                   dtd_seen;
+  reg                   tone_seen;
+  reg                   far_seen;
 
   // Low-priority reciprocal requests in flight
   wire                  lp_take;
   reg  [RecipLatency:1] lp_taken_pipe;
 
   // Predict each lookup
-  assign look_hold = cfg_freeze[job_channel] || cfg_bypass[job_channel] || !adapt[job_channel];
+  assign look_hold = cfg_freeze[job_channel] || cfg_bypass[job_channel] || !adapt[job_channel] ||
+      dtd_freeze[job_channel] || tone_disable[job_channel];
   assign look_pending = pending_model[job_channel];
 
   always @(*) begin
@@ -74,13 +90,18 @@ module mh_norm_sva #(
     if (job_valid && !look_hold && look_pending) begin
       pending_cleared[job_channel] = 1'b1;
     end
+    pending_diverge = {Channels{1'b0}};
+    if (dtd_clear_valid) begin
+      pending_diverge[dtd_clear_channel] = 1'b1;
+    end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pending_model <= ChannelMask;
     end else begin
-      pending_model <= (pending_model & ~pending_cleared) | ((chan_restart | chan_clear) & ChannelMask);
+      pending_model <= (pending_model & ~pending_cleared) |
+          ((chan_restart | chan_clear | pending_diverge) & ChannelMask);
     end
   end
 
@@ -94,7 +115,7 @@ module mh_norm_sva #(
       looked_up      <= job_valid;
       looked_hold    <= look_hold;
       looked_pending <= look_pending;
-      looked_bypass  <= cfg_bypass[job_channel];
+      looked_bypass  <= cfg_bypass[job_channel] || tone_disable[job_channel];
     end
   end
 
@@ -136,6 +157,23 @@ module mh_norm_sva #(
     end
   end
 
+  // Track the other tail units on the record in progress
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dtd_seen  <= 1'b0;
+      tone_seen <= 1'b0;
+      far_seen  <= 1'b0;
+    end else if (take) begin
+      dtd_seen  <= 1'b0;
+      tone_seen <= 1'b0;
+      far_seen  <= 1'b0;
+    end else begin
+      dtd_seen  <= dtd_seen || (waiting_done && dtd_done);
+      tone_seen <= tone_seen || (waiting_done && tone_done);
+      far_seen  <= far_seen || (waiting_done && norm_far_valid);
+    end
+  end
+
   // Track low-priority requests
   assign lp_take = lp_recip_req && lp_recip_ready;
 
@@ -154,6 +192,9 @@ module mh_norm_sva #(
   a_busy_until_done :
   assert property (@(posedge clk) disable iff (!rst_n) (waiting_done && !step_done) |-> !rec_ready);
 
+  a_ready_all_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_ready |-> (dtd_idle && tone_idle && nlp_idle));
+
   a_record_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (rec_valid && !rec_ready) |=> (rec_valid && $stable(
@@ -170,6 +211,16 @@ module mh_norm_sva #(
   a_done_channel :
   assert property (@(posedge clk) disable iff (!rst_n)
       step_done |-> (waiting_done && (step_done_channel == taken_channel)));
+
+  a_done_after_detectors :
+  assert property (@(posedge clk) disable iff (!rst_n) step_done |-> (dtd_seen && tone_seen));
+
+  a_far_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (waiting_done && !far_seen) |-> (done_age <= FarLimit));
+
+  a_far_once :
+  assert property (@(posedge clk) disable iff (!rst_n) norm_far_valid |-> (waiting_done && !far_seen));
 
   a_idle_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) waiting_idle |-> (idle_age <= IdleLimit));
@@ -242,5 +293,15 @@ bind mh_norm mh_norm_sva #(
     .stat_channel(stat_channel),
     .stat_power(stat_power),
     .adapt(adapt_reg),
-    .step_recip_req(step_recip_req)
+    .step_recip_req(step_recip_req),
+    .dtd_idle(dtd_idle),
+    .tone_idle(tone_idle),
+    .nlp_idle(nlp_idle),
+    .dtd_done(dtd_done),
+    .tone_done(tone_done),
+    .dtd_freeze(dtd_freeze),
+    .dtd_clear_valid(dtd_clear_valid),
+    .dtd_clear_channel(dtd_clear_channel),
+    .tone_disable(tone_disable),
+    .norm_far_valid(norm_far_valid)
 );

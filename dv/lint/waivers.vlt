@@ -1,10 +1,11 @@
 `verilator_config
 
-// The record's d(n), y(n) and max |x| fields feed the double-talk detector and the
-// nonlinear processor, which this release does not contain
-lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'rec_sin'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'rec_y'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'rec_max_abs'*"
+// Each unit takes only its own fields of the shared detector registers: mh_norm
+// reads MU_EPC of EPC_BOOST, mh_dtd reads its TIME, and DTD_NCC has no field
+// above bit 23
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_norm.v" -match "*'cfg_epc_boost'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_dtd.v" -match "*'cfg_epc_boost'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_dtd.v" -match "*'cfg_dtd_ncc'*"
 
 // The low-priority reciprocal port serves the comfort-noise refit, which this release
 // does not contain, so its results have no reader yet
