@@ -1898,7 +1898,9 @@ are:
      - every ``cfg_`` bus above
 
 ``dtd_stat_valid`` pulses in the cycle of ``dtd_done`` or earlier, and
-``dtd_freeze`` already shows the record's ``dt`` in that cycle.
+``dtd_freeze`` already shows the record's ``dt`` in that cycle. Both still pulse
+for a record whose writes and events a restart discards, because ``mh_norm``
+waits for ``dtd_done``.
 ``tone_stat_valid`` pulses in the cycle of ``tone_done`` or earlier, and
 ``tone_nlp_off`` and ``tone_disable`` already show the record's flags in the
 cycle of ``tone_done``. ``mh_norm`` pulses ``step_done`` only after both
