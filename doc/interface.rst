@@ -1987,7 +1987,9 @@ are:
 
 ``dtd_stat_valid``, ``dtd_epc`` and ``dtd_diverge`` pulse in the cycle of
 ``dtd_done`` or earlier, and ``dtd_freeze`` already shows the record's ``dt``
-in that cycle. ``tone_answer`` and ``tone_reversal`` pulse in the cycle of
+in that cycle. ``dtd_done`` and ``dtd_stat_valid`` still pulse for a record
+whose writes and events a restart discards, because ``mh_norm`` waits for
+``dtd_done``. ``tone_answer`` and ``tone_reversal`` pulse in the cycle of
 ``tone_done`` or earlier.
 ``tone_stat_valid`` pulses in the cycle of ``tone_done`` or earlier, and
 ``tone_nlp_off`` and ``tone_disable`` already show the record's flags in the

@@ -157,6 +157,22 @@ module mh_lec #(
   wire [                31:0] stat_l1;
   wire [     `MH_STATE_W-1:0] stat_state;
 
+  // Double-talk detector
+  wire                        dtd_idle;
+  wire                        dtd_done;
+  wire [                31:0] dtd_freeze;
+  wire [                31:0] dtd_boost;
+  wire                        dtd_clear_valid;
+  wire [        `MH_CH_W-1:0] dtd_clear_channel;
+  wire                        norm_far_valid;
+  wire                        norm_far_active;
+
+  wire                        dtd_epc;
+  wire                        dtd_diverge;
+  wire                        dtd_stat_valid;
+  wire [        `MH_CH_W-1:0] dtd_stat_channel;
+  wire [      `MH_ERLE_W-1:0] dtd_stat_erle;
+
   // Low-priority reciprocal port, reserved for the comfort-noise refit
   wire                        lp_recip_ready;
   wire                        lp_recip_valid;
@@ -316,6 +332,7 @@ module mh_lec #(
       .cfg_delta(cfg_delta),
       .cfg_eps(cfg_eps),
       .cfg_far_floor(cfg_far_floor),
+      .cfg_epc_boost(cfg_epc_boost),
       .job_valid(job_valid),
       .job_channel(job_channel),
       .step_a(step_a),
@@ -337,6 +354,18 @@ module mh_lec #(
       .rec_missing(rec_missing),
       .rec_mode(rec_mode),
       .rec_disable(rec_disable),
+      .dtd_idle(dtd_idle),
+      .tone_idle(1'b1),
+      .nlp_idle(1'b1),
+      .dtd_done(dtd_done),
+      .tone_done(1'b1),
+      .dtd_freeze(dtd_freeze),
+      .dtd_boost(dtd_boost),
+      .dtd_clear_valid(dtd_clear_valid),
+      .dtd_clear_channel(dtd_clear_channel),
+      .tone_disable(32'd0),
+      .norm_far_valid(norm_far_valid),
+      .norm_far_active(norm_far_active),
       .lp_recip_req(1'b0),
       .lp_recip_in({`MH_RECIP_IN_W{1'b0}}),
       .lp_recip_ready(lp_recip_ready),
@@ -348,6 +377,41 @@ module mh_lec #(
       .stat_power(stat_power),
       .stat_l1(stat_l1),
       .stat_state(stat_state)
+  );
+
+  mh_dtd #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_dtd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chan_restart(chan_restart),
+      .rec_taken(rec_taken),
+      .rec_channel(rec_channel),
+      .rec_rin(rec_rin),
+      .rec_sin(rec_sin),
+      .rec_y(rec_y),
+      .rec_e(rec_e),
+      .rec_max_abs(rec_max_abs),
+      .rec_missing(rec_missing),
+      .rec_mode(rec_mode),
+      .norm_far_valid(norm_far_valid),
+      .norm_far_active(norm_far_active),
+      .cfg_dtd_geigel(cfg_dtd_geigel),
+      .cfg_dtd_ncc(cfg_dtd_ncc),
+      .cfg_epc_detect(cfg_epc_detect),
+      .cfg_epc_boost(cfg_epc_boost),
+      .cfg_diverge(cfg_diverge),
+      .dtd_idle(dtd_idle),
+      .dtd_done(dtd_done),
+      .dtd_freeze(dtd_freeze),
+      .dtd_boost(dtd_boost),
+      .dtd_clear_valid(dtd_clear_valid),
+      .dtd_clear_channel(dtd_clear_channel),
+      .dtd_epc(dtd_epc),
+      .dtd_diverge(dtd_diverge),
+      .dtd_stat_valid(dtd_stat_valid),
+      .dtd_stat_channel(dtd_stat_channel),
+      .dtd_stat_erle(dtd_stat_erle)
   );
 
   mh_regs #(
@@ -390,11 +454,11 @@ module mh_lec #(
       .stat_power(stat_power),
       .stat_l1(stat_l1),
       .stat_state(stat_state),
-      .dtd_epc(1'b0),
-      .dtd_diverge(1'b0),
-      .dtd_stat_valid(1'b0),
-      .dtd_stat_channel({`MH_CH_W{1'b0}}),
-      .dtd_stat_erle({`MH_ERLE_W{1'b0}}),
+      .dtd_epc(dtd_epc),
+      .dtd_diverge(dtd_diverge),
+      .dtd_stat_valid(dtd_stat_valid),
+      .dtd_stat_channel(dtd_stat_channel),
+      .dtd_stat_erle(dtd_stat_erle),
       .tone_answer(1'b0),
       .tone_reversal(1'b0),
       .tone_stat_valid(1'b0),
