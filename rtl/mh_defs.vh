@@ -117,4 +117,8 @@
 `define MH_STATE_DOUBLE_TALK 6
 `define MH_STATE_EPC 7
 
+// Tone disabler sequence and context word
+`define MH_TONE_STEP_W 6
+`define MH_TONE_WORD_W 48
+
 `endif

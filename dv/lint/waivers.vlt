@@ -14,3 +14,9 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'lp_recip_*"
 // 39-bit word, so the padding bits are never read
 lint_off -rule UNUSEDSIGNAL -file "rtl/asap7/mh_ram_sp.v" -match "*'addr_wide'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/asap7/mh_ram_sp.v" -match "*'selected'*"
+
+// The tone disabler takes whole TONE_BLOCK, TONE_TIMING and TONE_RELEASE registers,
+// whose upper bits hold no field
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_tone.v" -match "*'cfg_tone_block'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_tone.v" -match "*'cfg_tone_timing'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_tone.v" -match "*'cfg_tone_release'*"
