@@ -48,6 +48,8 @@ module mh_tone_path (
   localparam integer Rot2Shift = 15;
   localparam integer PowerW = 48;
   localparam integer PowerSplit = 10;
+  localparam integer GainShift = 14;
+  localparam integer RealShift = 15;
   localparam integer CrossSplit = 24;
   localparam integer ReW = 40;
   localparam integer ReFullW = 41;
@@ -478,6 +480,9 @@ module mh_tone_path (
   assign rot2_cos_full = {{(Rot2W - HoldW) {hold_reg[HoldW-1]}}, hold_reg} - prod_reg[Rot2W-1:0];
   assign rot2_sin_full = {prod_reg[Rot2W-2:0], 1'b0} + Rot2Round;
 
+  // Take each product under its tag
+  // G = 2^14 * power - c * cross is formed as 2^24 * high + low, with power
+  // split at bit 10 and cross at bit 24, so every adder stays within 42 bits.
   always @(posedge clk) begin
     case (prod_op_reg)
       OpAbsN: abs_n_reg <= prod_reg[AbsNW-1:0];
@@ -498,13 +503,15 @@ module mh_tone_path (
             - prod_reg[PartW-1:0];
       end
       OpCrossLow: begin
-        low_reg <= {{(PartW - PowerSplit - 14) {1'b0}}, power_reg[PowerSplit-1:0], 14'd0}
+        low_reg <= {{(PartW - PowerSplit - GainShift) {1'b0}}, power_reg[PowerSplit-1:0], {GainShift{1'b0}}}
             - prod_reg[PartW-1:0];
       end
       OpRelN: rel_n_reg <= prod_reg[RelNW-1:0];
       OpAbsNN: abs_nn_reg <= prod_reg[AbsNNW-1:0];
       OpLimitLow: limit_reg <= {{(LimitW - LimitLowW) {1'b0}}, prod_reg[LimitLowW-1:0]};
       OpLimitHigh: limit_reg <= {limit_upper, limit_reg[EnergySplit-1:0]};
+      // Only the sign of zr * wr + zi * wi is kept, formed from the 16-bit low
+      // halves of wr and wi and then their high halves.
       OpFlipRealLow: flip_low_reg <= prod_reg[FlipLowW-1:0];
       OpFlipImagLow: flip_low_reg <= flip_low_reg + prod_reg[FlipLowW-1:0];
       OpFlipRealHigh: begin
@@ -517,7 +524,8 @@ module mh_tone_path (
     endcase
   end
 
-  assign real_full = {{(ReFullW - StateW - 15) {s1_reg[StateW-1]}}, s1_reg, 15'd0} - prod_reg[ReFullW-1:0];
+  assign real_full = {{(ReFullW - StateW - RealShift) {s1_reg[StateW-1]}}, s1_reg, {RealShift{1'b0}}}
+      - prod_reg[ReFullW-1:0];
   assign limit_upper = prod_reg[LimitUpperW-1:0]
       + {{(LimitUpperW - LimitLowW + EnergySplit) {1'b0}}, limit_reg[LimitLowW-1:EnergySplit]};
   assign flip_sum = flip_high_reg + prod_reg[FlipW-1:0];
@@ -550,6 +558,7 @@ module mh_tone_path (
   end
 
   // Assemble G and test the levels
+  // 8G and REL * N * E are compared as two 33-bit halves in successive steps.
   assign gain_upper = high_reg + {{CrossSplit{low_reg[PartW-1]}}, low_reg[PartW-1:CrossSplit]};
   assign rel_left = {gain_reg, 3'd0};
   assign rel_right = {{(RelW - LimitW) {1'b0}}, limit_reg};
