@@ -178,4 +178,8 @@
 `define MH_DTD_WORDS 8
 `define MH_DTD_STAT_W 32
 
+// Tone disabler sequence and context word
+`define MH_TONE_STEP_W 6
+`define MH_TONE_WORD_W 48
+
 `endif
