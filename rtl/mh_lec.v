@@ -173,6 +173,17 @@ module mh_lec #(
   wire [        `MH_CH_W-1:0] dtd_stat_channel;
   wire [      `MH_ERLE_W-1:0] dtd_stat_erle;
 
+  // Tone disabler
+  wire                        tone_idle;
+  wire                        tone_done;
+  wire [                31:0] tone_disable;
+  wire [                31:0] tone_nlp_off;
+  wire                        tone_answer;
+  wire                        tone_reversal;
+  wire                        tone_stat_valid;
+  wire [        `MH_CH_W-1:0] tone_stat_channel;
+  wire [`MH_TONE_STATE_W-1:0] tone_stat_tone;
+
   // Low-priority reciprocal port, reserved for the comfort-noise refit
   wire                        lp_recip_ready;
   wire                        lp_recip_valid;
@@ -355,15 +366,15 @@ module mh_lec #(
       .rec_mode(rec_mode),
       .rec_disable(rec_disable),
       .dtd_idle(dtd_idle),
-      .tone_idle(1'b1),
+      .tone_idle(tone_idle),
       .nlp_idle(1'b1),
       .dtd_done(dtd_done),
-      .tone_done(1'b1),
+      .tone_done(tone_done),
       .dtd_freeze(dtd_freeze),
       .dtd_boost(dtd_boost),
       .dtd_clear_valid(dtd_clear_valid),
       .dtd_clear_channel(dtd_clear_channel),
-      .tone_disable(32'd0),
+      .tone_disable(tone_disable),
       .norm_far_valid(norm_far_valid),
       .norm_far_active(norm_far_active),
       .lp_recip_req(1'b0),
@@ -414,6 +425,37 @@ module mh_lec #(
       .dtd_stat_erle(dtd_stat_erle)
   );
 
+  mh_tone #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_tone (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chan_restart(chan_restart),
+      .rec_taken(rec_taken),
+      .rec_channel(rec_channel),
+      .rec_wideband(rec_wideband),
+      .rec_rin(rec_rin),
+      .rec_sin(rec_sin),
+      .cfg_tone_enable(cfg_tone_enable),
+      .cfg_tone_coef(cfg_tone_coef),
+      .cfg_tone_block(cfg_tone_block),
+      .cfg_tone_level(cfg_tone_level),
+      .cfg_tone_timing(cfg_tone_timing),
+      .cfg_tone_rot_nb(cfg_tone_rot_nb),
+      .cfg_tone_rot_wb(cfg_tone_rot_wb),
+      .cfg_tone_release(cfg_tone_release),
+      .cfg_tone_sine(cfg_tone_sine),
+      .tone_idle(tone_idle),
+      .tone_done(tone_done),
+      .tone_disable(tone_disable),
+      .tone_nlp_off(tone_nlp_off),
+      .tone_answer(tone_answer),
+      .tone_reversal(tone_reversal),
+      .tone_stat_valid(tone_stat_valid),
+      .tone_stat_channel(tone_stat_channel),
+      .tone_stat_tone(tone_stat_tone)
+  );
+
   mh_regs #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .MAX_TAPS(MAX_TAPS)
@@ -459,11 +501,11 @@ module mh_lec #(
       .dtd_stat_valid(dtd_stat_valid),
       .dtd_stat_channel(dtd_stat_channel),
       .dtd_stat_erle(dtd_stat_erle),
-      .tone_answer(1'b0),
-      .tone_reversal(1'b0),
-      .tone_stat_valid(1'b0),
-      .tone_stat_channel({`MH_CH_W{1'b0}}),
-      .tone_stat_tone({`MH_TONE_STATE_W{1'b0}}),
+      .tone_answer(tone_answer),
+      .tone_reversal(tone_reversal),
+      .tone_stat_valid(tone_stat_valid),
+      .tone_stat_channel(tone_stat_channel),
+      .tone_stat_tone(tone_stat_tone),
       .nlp_stat_valid(1'b0),
       .nlp_stat_channel({`MH_CH_W{1'b0}}),
       .nlp_stat_state({`MH_NLP_STATE_W{1'b0}}),

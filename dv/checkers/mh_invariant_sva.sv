@@ -364,7 +364,7 @@ bind mh_lec mh_invariant_sva #(
     .chan_restart(chan_restart),
     .chan_clear(chan_clear),
     .dtd_freeze(dtd_freeze),
-    .tone_disable(32'd0),
+    .tone_disable(tone_disable),
     .dtd_clear_valid(dtd_clear_valid),
     .dtd_clear_channel(dtd_clear_channel),
     .job_valid(job_valid),

@@ -7,9 +7,10 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/mh_norm.v" -match "*'cfg_epc_boost'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/mh_dtd.v" -match "*'cfg_epc_boost'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/mh_dtd.v" -match "*'cfg_dtd_ncc'*"
 
-// The detector, tone and NLP configuration has no reader until those units are
-// instantiated
-lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'cfg_*"
+// The NLP configuration and the tone disabler's NLP switch have no reader until
+// the nonlinear processor is instantiated
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'cfg_nlp_*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'tone_nlp_off'*"
 
 // The low-priority reciprocal port serves the comfort-noise refit, which this release
 // does not contain, so its results have no reader yet
