@@ -33,6 +33,22 @@
 `define MH_MODE_HOLD 2'd2
 `define MH_MODE_HOLD_ZERO 2'd3
 
+// Nonlinear processor fields and context words
+`define MH_NLP_ORDER 6
+`define MH_NLP_ACF_W 40
+`define MH_NLP_COUNT_W 8
+`define MH_NLP_POWER_W 37
+`define MH_NLP_LFSR_W 32
+`define MH_NLP_COEF_W 21
+`define MH_NLP_GAIN_W 19
+`define MH_NLP_WEIGHT_W 17
+`define MH_NLP_WORD_W 64
+`define MH_NLP_WORD_IDX_W 4
+`define MH_NLP_STEP_W 5
+`define MH_NLP_STAT_W 2
+`define MH_NLP_STAT_GATE 0
+`define MH_NLP_STAT_FIT 1
+
 // Register addresses
 `define MH_REG_ID 12'h000
 `define MH_REG_CONFIG 12'h004

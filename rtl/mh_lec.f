@@ -12,6 +12,8 @@ rtl/mh_frame_in.v
 rtl/mh_frame_seq.v
 rtl/mh_frame_out.v
 rtl/mh_frame.v
+rtl/mh_nlp_path.v
+rtl/mh_nlp.v
 rtl/mh_regs_chan.v
 rtl/mh_regs.v
 rtl/mh_lec.v

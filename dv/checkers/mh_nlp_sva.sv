@@ -1,0 +1,270 @@
+// Nonlinear processor checker
+
+`include "mh_defs.vh"
+
+module mh_nlp_sva #(
+    parameter integer NUM_CHANNELS = 32,
+    parameter integer ADDR_W = 9
+) (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire [                31:0] chan_restart,
+    input wire                        frame_accept,
+    input wire                        rec_taken,
+    input wire [        `MH_CH_W-1:0] rec_channel,
+    input wire                        rec_subframe,
+    input wire                        nlp_idle,
+    input wire                        nlp_busy,
+    input wire                        norm_far_valid,
+    input wire                        dtd_stat_valid,
+    input wire [        `MH_CH_W-1:0] dtd_stat_channel,
+    input wire                        tone_done,
+    input wire                        sout_wr_valid,
+    input wire [        `MH_CH_W-1:0] sout_wr_channel,
+    input wire                        sout_wr_subframe,
+    input wire                        nlp_stat_valid,
+    input wire [        `MH_CH_W-1:0] nlp_stat_channel,
+    input wire                        record_busy,
+    input wire                        close_now,
+    input wire                        refit_start,
+    input wire                        refit_busy,
+    input wire                        refit_done,
+    input wire                        refit_done_ok,
+    input wire [        `MH_CH_W-1:0] refit_done_channel,
+    input wire [        `MH_CH_W-1:0] refit_channel,
+    input wire                        hold_armed,
+    input wire                        ram_en,
+    input wire                        ram_we,
+    input wire [          ADDR_W-1:0] ram_addr,
+    input wire [`MH_NLP_WEIGHT_W-1:0] weight_v,
+    input wire [`MH_NLP_WEIGHT_W-1:0] weight_w
+);
+
+  localparam integer ChW = `MH_CH_W;
+  localparam integer WordIdxW = `MH_NLP_WORD_IDX_W;
+  localparam integer Words = 1 << WordIdxW;
+  localparam integer Depth = Words * NUM_CHANNELS;
+  localparam integer AgeW = 8;
+  localparam integer RefitAgeW = 11;
+  localparam [AgeW-1:0] SoutLimit = 180;
+  localparam [AgeW-1:0] FinishLimit = 200;
+  localparam [AgeW-1:0] AgeMax = {AgeW{1'b1}};
+  localparam [RefitAgeW-1:0] RefitLimit = 1000;
+  localparam [RefitAgeW-1:0] RefitAgeMax = {RefitAgeW{1'b1}};
+  localparam [`MH_NLP_WEIGHT_W-1:0] WeightOne = 17'h10000;
+
+  integer                 word;
+
+  // Record in progress
+  reg                     open_reg;
+  reg                     sout_seen_reg;
+  reg                     far_seen_reg;
+  reg                     dtd_seen_reg;
+  reg                     tone_seen_reg;
+  reg     [      ChW-1:0] channel_reg;
+  reg                     subframe_reg;
+  reg     [     AgeW-1:0] age_reg;
+
+  // Refit of a closed block
+  reg                     refit_open_reg;
+  reg     [RefitAgeW-1:0] refit_age_reg;
+
+  // Context words written since the channel's restart
+  reg     [    Depth-1:0] written_reg;
+
+  // Age the record
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg      <= 1'b0;
+      sout_seen_reg <= 1'b0;
+      far_seen_reg  <= 1'b0;
+      dtd_seen_reg  <= 1'b0;
+      tone_seen_reg <= 1'b0;
+      channel_reg   <= {ChW{1'b0}};
+      subframe_reg  <= 1'b0;
+      age_reg       <= {AgeW{1'b0}};
+    end else if (rec_taken) begin
+      open_reg      <= 1'b1;
+      sout_seen_reg <= 1'b0;
+      far_seen_reg  <= norm_far_valid;
+      dtd_seen_reg  <= dtd_stat_valid;
+      tone_seen_reg <= tone_done;
+      channel_reg   <= rec_channel;
+      subframe_reg  <= rec_subframe;
+      age_reg       <= 1;
+    end else begin
+      if (sout_wr_valid) begin
+        sout_seen_reg <= 1'b1;
+      end
+      if (norm_far_valid) begin
+        far_seen_reg <= 1'b1;
+      end
+      if (dtd_stat_valid) begin
+        dtd_seen_reg <= 1'b1;
+      end
+      if (tone_done) begin
+        tone_seen_reg <= 1'b1;
+      end
+      if (open_reg && !record_busy && sout_seen_reg) begin
+        open_reg <= 1'b0;
+      end
+      if (open_reg && (age_reg != AgeMax)) begin
+        age_reg <= age_reg + 1'b1;
+      end
+    end
+  end
+
+  // Age the refit from the record that closed the block
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refit_open_reg <= 1'b0;
+      refit_age_reg  <= {RefitAgeW{1'b0}};
+    end else if (rec_taken && close_now) begin
+      refit_open_reg <= 1'b1;
+      refit_age_reg  <= 1;
+    end else if (refit_open_reg) begin
+      if (!nlp_busy) begin
+        refit_open_reg <= 1'b0;
+      end else if (refit_age_reg != RefitAgeMax) begin
+        refit_age_reg <= refit_age_reg + 1'b1;
+      end
+    end
+  end
+
+  // Track written context words
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written_reg <= {Depth{1'b0}};
+    end else begin
+      if (ram_en && ram_we) begin
+        written_reg[ram_addr] <= 1'b1;
+      end
+      for (word = 0; word < Depth; word = word + 1) begin
+        if (chan_restart[word/Words]) begin
+          written_reg[word] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // One record at a time
+  a_take_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_taken |-> nlp_idle);
+
+  a_not_idle_in_record :
+  assert property (@(posedge clk) disable iff (!rst_n) record_busy |-> !nlp_idle);
+
+  // Sout and the record budget
+  a_sout_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (open_reg && !sout_seen_reg && !sout_wr_valid) |-> (age_reg < SoutLimit));
+
+  a_sout_once :
+  assert property (@(posedge clk) disable iff (!rst_n) sout_wr_valid |-> (open_reg && !sout_seen_reg));
+
+  a_sout_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sout_wr_valid |-> ((sout_wr_channel == channel_reg) && (sout_wr_subframe == subframe_reg)));
+
+  a_finish_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) (open_reg && record_busy) |-> (age_reg <= FinishLimit));
+
+  a_stat_with_sout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (nlp_stat_valid == sout_wr_valid) && (!nlp_stat_valid || (nlp_stat_channel == sout_wr_channel)));
+
+  // Refit hand-over
+  a_start_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) refit_start |-> !refit_busy);
+
+  a_close_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (rec_taken && close_now) |-> !nlp_busy);
+
+  a_refit_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (refit_open_reg && nlp_busy) |-> (refit_age_reg <= RefitLimit));
+
+  a_busy_only_for_refit :
+  assert property (@(posedge clk) disable iff (!rst_n) nlp_busy |-> (refit_open_reg || (rec_taken && close_now)));
+
+  a_done_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) refit_done |-> (refit_done_channel == refit_channel));
+
+  a_done_when_hold_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (refit_done && refit_done_ok) |-> !hold_armed);
+
+  // Context RAM
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) (ram_en && !ram_we) |-> written_reg[ram_addr]);
+
+  a_ram_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_en |-> (ram_addr < Depth));
+
+  a_weights :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (open_reg && sout_seen_reg) |-> ((weight_v <= WeightOne) && (weight_w <= WeightOne)));
+
+  // Results of the other tail units, one each per record
+  a_far_in_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (norm_far_valid && !rec_taken) |-> (open_reg && !far_seen_reg && !sout_seen_reg));
+
+  a_dtd_in_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dtd_stat_valid && !rec_taken) |-> (open_reg && !dtd_seen_reg && !sout_seen_reg));
+
+  a_dtd_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dtd_stat_valid && !rec_taken) |-> (dtd_stat_channel == channel_reg));
+
+  a_tone_in_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tone_done && !rec_taken) |-> (open_reg && !tone_seen_reg && !sout_seen_reg));
+
+  // The engine is idle at every accepted strobe
+  a_accept_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_accept |-> !nlp_busy);
+
+  // Nothing is accepted in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> (!sout_wr_valid && !nlp_busy && !refit_start));
+
+endmodule
+
+bind mh_nlp mh_nlp_sva #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .ADDR_W(AddrW)
+) u_nlp_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .chan_restart(chan_restart),
+    .frame_accept(frame_accept),
+    .rec_taken(rec_taken),
+    .rec_channel(rec_channel),
+    .rec_subframe(rec_subframe),
+    .nlp_idle(nlp_idle),
+    .nlp_busy(nlp_busy),
+    .norm_far_valid(norm_far_valid),
+    .dtd_stat_valid(dtd_stat_valid),
+    .dtd_stat_channel(dtd_stat_channel),
+    .tone_done(tone_done),
+    .sout_wr_valid(sout_wr_valid),
+    .sout_wr_channel(sout_wr_channel),
+    .sout_wr_subframe(sout_wr_subframe),
+    .nlp_stat_valid(nlp_stat_valid),
+    .nlp_stat_channel(nlp_stat_channel),
+    .record_busy(in_record || (state_reg == StWrite)),
+    .close_now(close_now),
+    .refit_start(refit_start),
+    .refit_busy(refit_busy),
+    .refit_done(refit_done),
+    .refit_done_ok(refit_done_ok),
+    .refit_done_channel(refit_done_channel),
+    .refit_channel(refit_channel_reg),
+    .hold_armed(hold_valid_reg && hold_armed_reg),
+    .ram_en(ram_en),
+    .ram_we(ram_we),
+    .ram_addr(ram_addr),
+    .weight_v(u_path.v_reg),
+    .weight_w(u_path.w_reg)
+);

@@ -1,0 +1,511 @@
+// Nonlinear processor record datapath
+
+`include "mh_defs.vh"
+
+module mh_nlp_path #(
+    parameter integer MAX_TAPS = 1024
+) (
+    input wire clk,
+
+    // Context words
+    input  wire                          load_valid,
+    input  wire [`MH_NLP_WORD_IDX_W-1:0] load_word,
+    input  wire [    `MH_NLP_WORD_W-1:0] load_data,
+    input  wire                          close_clear,
+    input  wire [`MH_NLP_WORD_IDX_W-1:0] write_word,
+    output reg  [    `MH_NLP_WORD_W-1:0] write_data,
+
+    // Sequence
+    input wire                      calc_valid,
+    input wire                      mix_valid,
+    input wire [`MH_NLP_STEP_W-1:0] step,
+
+    // Record
+    input wire [`MH_SAMPLE_W-1:0] rec_e,
+    input wire [`MH_SAMPLE_W-1:0] rec_d,
+    input wire                    rec_missing,
+    input wire                    rec_disable,
+    input wire                    rec_wideband,
+    input wire                    rec_fresh,
+    input wire                    far,
+    input wire                    double_talk,
+    input wire [            31:0] erle,
+    input wire                    nlp_off,
+    input wire                    nlp_enable,
+    input wire [            31:0] cfg_nlp_gate,
+    input wire [            31:0] cfg_nlp_ramp,
+    input wire [             7:0] cfg_smooth,
+
+    // Block handed to the refit
+    output wire [`MH_NLP_ACF_W*(`MH_NLP_ORDER+1)-1:0] block_acf,
+    output wire [                `MH_NLP_COUNT_W-1:0] block_count,
+    output wire [                `MH_NLP_POWER_W-1:0] block_bg,
+
+    // Results
+    output wire [`MH_SAMPLE_W-1:0] sout,
+    output wire                    gate
+);
+
+  localparam integer Order = `MH_NLP_ORDER;
+  localparam integer SampleW = `MH_SAMPLE_W;
+  localparam integer AcfW = `MH_NLP_ACF_W;
+  localparam integer PowerW = `MH_NLP_POWER_W;
+  localparam integer CountW = `MH_NLP_COUNT_W;
+  localparam integer SeenW = 8;
+  localparam integer QuietW = 16;
+  localparam integer LfsrW = `MH_NLP_LFSR_W;
+  localparam integer CoefW = `MH_NLP_COEF_W;
+  localparam integer GainW = `MH_NLP_GAIN_W;
+  localparam integer WeightW = `MH_NLP_WEIGHT_W;
+  localparam integer WordW = `MH_NLP_WORD_W;
+  localparam integer StepW = `MH_NLP_STEP_W;
+  localparam integer WordIdxW = `MH_NLP_WORD_IDX_W;
+  localparam integer LagW = 3;
+  localparam integer OpAW = 21;
+  localparam integer OpBW = 17;
+  localparam integer ProdW = OpAW + OpBW;
+  localparam integer DiffW = PowerW + 1;
+  localparam integer ExcW = 18;
+  localparam integer FeedW = 40;
+  localparam integer FeedRoundW = FeedW - 15;
+  localparam integer NoiseSumW = FeedRoundW + 1;
+  localparam integer MixW = 32;
+  localparam integer ThresholdW = 17;
+
+  localparam [QuietW-1:0] QuietMax = {QuietW{1'b1}};
+  localparam [QuietW-1:0] TapsWide = MAX_TAPS[QuietW-1:0];
+  localparam [QuietW-1:0] TapsNarrow = TapsWide >> 1;
+  localparam [SeenW-1:0] SeenMax = {SeenW{1'b1}};
+  localparam [CountW-1:0] CountMax = {CountW{1'b1}};
+  localparam [WeightW-1:0] WeightOne = 17'h10000;
+  localparam [LfsrW-1:0] LfsrTaps = 32'h8020_0003;
+  localparam integer LfsrSteps = 16;
+  localparam [FeedW-1:0] FeedHalf = 40'd16384;
+  localparam [15:0] MixHalf = 16'h8000;
+  localparam signed [NoiseSumW-1:0] SampleMax = 32767;
+  localparam signed [NoiseSumW-1:0] SampleMin = -32768;
+
+  // Context word numbers
+  localparam [WordIdxW-1:0] WordHead = 0;
+  localparam [WordIdxW-1:0] WordAcfLast = 6;
+  localparam [WordIdxW-1:0] WordBackground = 7;
+  localparam [WordIdxW-1:0] WordPower = 8;
+  localparam [WordIdxW-1:0] WordLfsr = 9;
+  localparam [WordIdxW-1:0] WordNoiseLow = 10;
+  localparam [WordIdxW-1:0] WordNoiseHigh = 11;
+  localparam [WordIdxW-1:0] WordCoefLow = 12;
+  localparam [WordIdxW-1:0] WordCoefHigh = 13;
+  localparam [WordIdxW-1:0] WordGain = 14;
+
+  // Calculation steps
+  localparam [StepW-1:0] CalcLeak = 0;
+  localparam [StepW-1:0] CalcQuiet = 1;
+  localparam [StepW-1:0] CalcPower = 2;
+  localparam [StepW-1:0] CalcQualify = 3;
+  localparam [StepW-1:0] CalcFeedFirst = 4;
+  localparam [StepW-1:0] CalcBackground = 5;
+  localparam [StepW-1:0] CalcFeedLast = 9;
+  localparam [StepW-1:0] CalcRound = 10;
+  localparam [StepW-1:0] CalcAcfFirst = 10;
+  localparam [StepW-1:0] CalcAcfLast = 15;
+  localparam [StepW-1:0] CalcNoise = 11;
+  localparam [StepW-1:0] CalcCount = 12;
+  localparam [StepW-1:0] CalcShift = 16;
+  localparam [StepW-1:0] OpCoefFirst = 2;
+  localparam [StepW-1:0] OpCoefLast = 7;
+  localparam [StepW-1:0] OpHistoryFirst = 8;
+  localparam [StepW-1:0] OpHistoryLast = 13;
+
+  // Mix steps
+  localparam [StepW-1:0] MixLoss = 0;
+  localparam [StepW-1:0] MixWeights = 1;
+  localparam [StepW-1:0] MixOpResidual = 2;
+  localparam [StepW-1:0] MixResidual = 4;
+  localparam [StepW-1:0] MixDifference = 5;
+  localparam [StepW-1:0] MixOpOutput = 6;
+  localparam [StepW-1:0] MixOutput = 8;
+
+  integer k;
+
+  // Context fields
+  reg signed [AcfW-1:0] acf_reg[0:Order];
+  reg [CountW-1:0] count_reg;
+  reg [SeenW-1:0] seen_reg;
+  reg [Order:1] hq_reg;
+  reg signed [SampleW-1:0] he_reg[1:Order];
+  reg [PowerW-1:0] bg_reg;
+  reg [WeightW-1:0] v_reg;
+  reg [PowerW-1:0] ps_reg;
+  reg [QuietW-1:0] quiet_reg;
+  reg [LfsrW-1:0] lfsr_reg;
+  reg [WeightW-1:0] w_reg;
+  reg signed [SampleW-1:0] noise_reg[1:Order];
+  reg signed [CoefW-1:0] coef_reg[1:Order];
+  reg [GainW-1:0] gain_reg;
+
+  // Working values
+  reg [PowerW-1:0] ps_leak_reg;
+  reg [PowerW-1:0] esq_reg;
+  reg fq_reg;
+  reg q_reg;
+  reg signed [DiffW-1:0] diff_reg;
+  // The background adds the shifted difference modulo 2^37, so its top bit
+  // is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [DiffW-1:0] shifted_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg signed [ExcW-1:0] excitation_reg;
+  reg signed [FeedW-1:0] feed_reg;
+  reg signed [FeedRoundW-1:0] feed_round_reg;
+  reg signed [SampleW-1:0] cn_reg;
+  reg signed [OpBW-1:0] ed_reg;
+  reg loss_ok_reg;
+  reg on_reg;
+  reg gate_reg;
+  reg signed [SampleW-1:0] res_reg;
+  reg signed [OpBW-1:0] rc_reg;
+  reg signed [SampleW-1:0] sout_reg;
+
+  // Shared multiplier
+  reg signed [OpAW-1:0] op_a_next;
+  reg signed [OpBW-1:0] op_b_next;
+  reg signed [OpAW-1:0] op_a_reg;
+  reg signed [OpBW-1:0] op_b_reg;
+  reg signed [ProdW-1:0] prod_reg;
+
+  wire signed [SampleW-1:0] e_value = rec_e;
+  wire signed [SampleW-1:0] d_value = rec_d;
+  wire [QuietW-1:0] taps = rec_wideband ? TapsWide : TapsNarrow;
+  wire [15:0] threshold = cfg_nlp_gate[15:0];
+  wire [15:0] fade = cfg_nlp_gate[31:16];
+  wire [15:0] attack = cfg_nlp_ramp[15:0];
+  wire [15:0] release_step = cfg_nlp_ramp[31:16];
+
+  // Decisions and sums
+  wire signed [ThresholdW-1:0] loss = $signed(
+      {erle[31], erle[31:16]}
+  ) + $signed(
+      {erle[15], erle[15:0]}
+  );
+  wire gate_now = on_reg && far && !double_talk && loss_ok_reg;
+  wire [WeightW-1:0] v_start = rec_fresh ? (rec_disable ? {WeightW{1'b0}} : WeightOne) : v_reg;
+  wire [WeightW:0] v_up = {1'b0, v_start} + {2'b00, fade};
+  wire [WeightW:0] w_up = {1'b0, w_reg} + {2'b00, release_step};
+
+  // Drop the rounding remainders. Both mixes are convex, so the bits above
+  // the sample only repeat its sign.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [FeedW-1:0] feed_rounded = feed_reg + FeedHalf;
+  wire signed [ProdW-1:0] res_sum = prod_reg + $signed(
+      {{(ProdW - MixW) {d_value[SampleW-1]}}, d_value, MixHalf}
+  );
+  wire signed [ProdW-1:0] sout_sum = prod_reg + $signed(
+      {{(ProdW - MixW) {cn_reg[SampleW-1]}}, cn_reg, MixHalf}
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Lag of the step's product, counted modulo eight
+  wire [LagW-1:0] acf_lag = step[LagW-1:0] - (CalcAcfFirst[LagW-1:0] - 1'b1);
+  wire [LagW-1:0] coef_lag = step[LagW-1:0] - (OpCoefFirst[LagW-1:0] - 1'b1);
+  wire [LagW-1:0] history_lag = step[LagW-1:0] - (OpHistoryFirst[LagW-1:0] - 1'b1);
+
+
+  // Step the noise generator sixteen times
+  function [LfsrW-1:0] lfsr_advance;
+    input [LfsrW-1:0] value;
+    integer i;
+    reg [LfsrW-1:0] state;
+    begin
+      state = value;
+      for (i = 0; i < LfsrSteps; i = i + 1) begin
+        state = (state >> 1) ^ (state[0] ? LfsrTaps : {LfsrW{1'b0}});
+      end
+      lfsr_advance = state;
+    end
+  endfunction
+
+  // Load context words
+  always @(posedge clk) begin
+    if (load_valid) begin
+      case (load_word)
+        WordHead: begin
+          acf_reg[0] <= load_data[AcfW-1:0];
+          count_reg  <= load_data[47:40];
+          seen_reg   <= load_data[55:48];
+          hq_reg     <= load_data[61:56];
+        end
+        WordBackground: begin
+          bg_reg <= load_data[PowerW-1:0];
+          v_reg  <= load_data[53:37];
+        end
+        WordPower: begin
+          ps_reg    <= load_data[PowerW-1:0];
+          quiet_reg <= load_data[52:37];
+        end
+        WordLfsr: begin
+          lfsr_reg <= load_data[LfsrW-1:0];
+          w_reg    <= load_data[48:32];
+        end
+        WordNoiseLow: begin
+          noise_reg[1] <= load_data[15:0];
+          noise_reg[2] <= load_data[31:16];
+          noise_reg[3] <= load_data[47:32];
+          noise_reg[4] <= load_data[63:48];
+        end
+        WordNoiseHigh: begin
+          noise_reg[5] <= load_data[15:0];
+          noise_reg[6] <= load_data[31:16];
+        end
+        WordCoefLow: begin
+          coef_reg[1] <= load_data[20:0];
+          coef_reg[2] <= load_data[41:21];
+          coef_reg[3] <= load_data[62:42];
+        end
+        WordCoefHigh: begin
+          coef_reg[4] <= load_data[20:0];
+          coef_reg[5] <= load_data[41:21];
+          coef_reg[6] <= load_data[62:42];
+        end
+        WordGain: begin
+          gain_reg <= load_data[GainW-1:0];
+        end
+        default: begin
+          if (load_word <= WordAcfLast) begin
+            acf_reg[load_word[LagW-1:0]] <= load_data[AcfW-1:0];
+            he_reg[load_word[LagW-1:0]]  <= load_data[55:40];
+          end
+        end
+      endcase
+    end
+
+    // Start the next block
+    if (close_clear) begin
+      for (k = 0; k <= Order; k = k + 1) begin
+        acf_reg[k] <= {AcfW{1'b0}};
+      end
+      count_reg <= {CountW{1'b0}};
+      hq_reg    <= {Order{1'b0}};
+    end
+
+    // Update the autocorrelations
+    if (calc_valid && (step >= CalcAcfFirst) && (step <= CalcAcfLast) && q_reg && hq_reg[acf_lag]) begin
+      acf_reg[acf_lag] <= acf_reg[acf_lag] + {{(AcfW - ProdW) {prod_reg[ProdW-1]}}, prod_reg};
+    end
+    if (calc_valid && (step == CalcCount) && q_reg) begin
+      acf_reg[0] <= acf_reg[0] + $signed({{(AcfW - PowerW) {1'b0}}, esq_reg});
+      count_reg  <= (count_reg == CountMax) ? CountMax : count_reg + 1'b1;
+    end
+
+    // Background level
+    if (calc_valid && (step == CalcLeak)) begin
+      lfsr_reg <= lfsr_advance(lfsr_reg);
+      if (!rec_missing) begin
+        if (far) begin
+          quiet_reg <= {QuietW{1'b0}};
+        end else if (quiet_reg != QuietMax) begin
+          quiet_reg <= quiet_reg + 1'b1;
+        end
+      end
+    end
+    if (calc_valid && (step == CalcPower) && !rec_missing) begin
+      ps_reg <= ps_leak_reg + prod_reg[PowerW-1:0];
+    end
+    if (calc_valid && (step == CalcBackground)) begin
+      if (fq_reg && !seen_reg[SeenW-1]) begin
+        bg_reg <= ps_reg;
+      end else if (q_reg) begin
+        bg_reg <= bg_reg + shifted_reg[PowerW-1:0];
+      end else if (fq_reg) begin
+        bg_reg <= bg_reg + (bg_reg >> 12) + 1'b1;
+      end
+      if (fq_reg && (seen_reg != SeenMax)) begin
+        seen_reg <= seen_reg + 1'b1;
+      end
+    end
+
+    // Crossfade weights
+    if (mix_valid && (step == MixWeights)) begin
+      if (rec_disable) begin
+        v_reg <= (v_start > {1'b0, fade}) ? v_start - {1'b0, fade} : {WeightW{1'b0}};
+      end else begin
+        v_reg <= (v_up > {1'b0, WeightOne}) ? WeightOne : v_up[WeightW-1:0];
+      end
+      if (gate_now) begin
+        w_reg <= (w_reg > {1'b0, attack}) ? w_reg - {1'b0, attack} : {WeightW{1'b0}};
+      end else begin
+        w_reg <= (w_up > {1'b0, WeightOne}) ? WeightOne : w_up[WeightW-1:0];
+      end
+    end
+
+    // Shift the error and noise histories
+    if (calc_valid && (step == CalcShift)) begin
+      for (k = Order; k > 1; k = k - 1) begin
+        he_reg[k]    <= he_reg[k-1];
+        noise_reg[k] <= noise_reg[k-1];
+      end
+      he_reg[1]    <= e_value;
+      noise_reg[1] <= cn_reg;
+      hq_reg       <= {hq_reg[Order-1:1], q_reg};
+    end
+  end
+
+  // Select the multiplier operands
+  always @(*) begin
+    op_a_next = {{(OpAW - SampleW) {e_value[SampleW-1]}}, e_value};
+    op_b_next = {{(OpBW - SampleW) {e_value[SampleW-1]}}, e_value};
+    if (calc_valid || mix_valid) begin
+      if (mix_valid && (step == MixOpResidual)) begin
+        op_a_next = $signed({{(OpAW - WeightW) {1'b0}}, v_reg});
+        op_b_next = ed_reg;
+      end else if (mix_valid && (step == MixOpOutput)) begin
+        op_a_next = $signed({{(OpAW - WeightW) {1'b0}}, w_reg});
+        op_b_next = rc_reg;
+      end else if (calc_valid && (step == CalcQuiet)) begin
+        op_a_next = $signed({{(OpAW - GainW) {1'b0}}, gain_reg});
+        op_b_next = {lfsr_reg[SampleW-1], lfsr_reg[SampleW-1:0]};
+      end else if (calc_valid && (step >= OpCoefFirst) && (step <= OpCoefLast)) begin
+        op_a_next = coef_reg[coef_lag];
+        op_b_next = {noise_reg[coef_lag][SampleW-1], noise_reg[coef_lag]};
+      end else if (calc_valid && (step >= OpHistoryFirst) && (step <= OpHistoryLast)) begin
+        op_b_next = {he_reg[history_lag][SampleW-1], he_reg[history_lag]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    op_a_reg <= op_a_next;
+    op_b_reg <= op_b_next;
+    prod_reg <= op_a_reg * op_b_reg;
+  end
+
+  // Background level and comfort noise
+  always @(posedge clk) begin
+    if (calc_valid) begin
+      case (step)
+        CalcLeak: begin
+          ps_leak_reg <= ps_reg - (ps_reg >> 6);
+          ed_reg <= $signed({e_value[SampleW-1], e_value}) - $signed({d_value[SampleW-1], d_value});
+        end
+        CalcQuiet: begin
+          fq_reg <= !rec_missing && (quiet_reg >= taps);
+        end
+        CalcPower: begin
+          esq_reg <= prod_reg[PowerW-1:0];
+        end
+        CalcQualify: begin
+          q_reg <= fq_reg && (!seen_reg[SeenW-1] || ({1'b0, ps_reg} <= {bg_reg, 1'b0}));
+          diff_reg <= $signed({1'b0, ps_reg}) - $signed({1'b0, bg_reg});
+          excitation_reg <= prod_reg[ExcW+16:17];
+        end
+        CalcFeedFirst: begin
+          shifted_reg <= diff_reg >>> cfg_smooth;
+          feed_reg <= {{(FeedW - ProdW) {prod_reg[ProdW-1]}}, prod_reg};
+        end
+        CalcRound: begin
+          feed_round_reg <= feed_rounded[FeedW-1:FeedW-FeedRoundW];
+        end
+        CalcNoise: begin
+          cn_reg <= saturate_sample({{(NoiseSumW - ExcW) {excitation_reg[ExcW-1]}}, excitation_reg} -
+              {feed_round_reg[FeedRoundW-1], feed_round_reg});
+        end
+        default: begin
+          if ((step > CalcFeedFirst) && (step <= CalcFeedLast)) begin
+            feed_reg <= feed_reg + {{(FeedW - ProdW) {prod_reg[ProdW-1]}}, prod_reg};
+          end
+        end
+      endcase
+    end
+  end
+
+  // Clamp the comfort-noise sum to a sample
+  function [SampleW-1:0] saturate_sample;
+    input signed [NoiseSumW-1:0] value;
+    begin
+      if (value > SampleMax) begin
+        saturate_sample = SampleMax[SampleW-1:0];
+      end else if (value < SampleMin) begin
+        saturate_sample = SampleMin[SampleW-1:0];
+      end else begin
+        saturate_sample = value[SampleW-1:0];
+      end
+    end
+  endfunction
+
+  // Output mix
+
+  always @(posedge clk) begin
+    if (mix_valid) begin
+      case (step)
+        MixLoss: begin
+          loss_ok_reg <= loss >= $signed({threshold[15], threshold});
+          on_reg <= nlp_enable && !nlp_off && !rec_disable;
+        end
+        MixWeights: begin
+          gate_reg <= gate_now;
+        end
+        MixResidual: begin
+          res_reg <= res_sum[MixW-1:16];
+        end
+        MixDifference: begin
+          rc_reg <= $signed({res_reg[SampleW-1], res_reg}) - $signed({cn_reg[SampleW-1], cn_reg});
+        end
+        MixOutput: begin
+          sout_reg <= sout_sum[MixW-1:16];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Pack context words
+  always @(*) begin
+    write_data = {WordW{1'b0}};
+    case (write_word)
+      WordHead: begin
+        write_data[AcfW-1:0] = acf_reg[0];
+        write_data[47:40] = count_reg;
+        write_data[55:48] = seen_reg;
+        write_data[61:56] = hq_reg;
+      end
+      WordBackground: begin
+        write_data[PowerW-1:0] = bg_reg;
+        write_data[53:37] = v_reg;
+      end
+      WordPower: begin
+        write_data[PowerW-1:0] = ps_reg;
+        write_data[52:37] = quiet_reg;
+      end
+      WordLfsr: begin
+        write_data[LfsrW-1:0] = lfsr_reg;
+        write_data[48:32] = w_reg;
+      end
+      WordNoiseLow: begin
+        write_data = {noise_reg[4], noise_reg[3], noise_reg[2], noise_reg[1]};
+      end
+      WordNoiseHigh: begin
+        write_data[31:0] = {noise_reg[6], noise_reg[5]};
+      end
+      default: begin
+        if (write_word <= WordAcfLast) begin
+          write_data[AcfW-1:0] = acf_reg[write_word[LagW-1:0]];
+          write_data[55:40]    = he_reg[write_word[LagW-1:0]];
+        end
+      end
+    endcase
+  end
+
+  // Hand the block to the refit
+  genvar lag;
+  generate
+    for (lag = 0; lag <= Order; lag = lag + 1) begin : g_block
+      assign block_acf[lag*AcfW+:AcfW] = acf_reg[lag];
+    end
+  endgenerate
+
+  assign block_count = count_reg;
+  assign block_bg = bg_reg;
+  assign sout = sout_reg;
+  assign gate = gate_reg;
+
+endmodule
