@@ -1212,6 +1212,42 @@ no more than 1,000 cycles after the record that closed it. ``nlp_busy`` is one
 of the conditions of the engine's idle state, so every refit ends within the
 frame in which it starts.
 
+Frame 0 is the frame that the first accepted strobe after reset starts, so the
+block of channel c first closes at its first record after accepted strobe
+c + 1.
+
+The processor takes a record only while ``nlp_idle`` is high. From the cycle of
+``rec_taken`` on it takes the first ``norm_far_valid``, ``dtd_stat_valid`` and
+``tone_done`` pulse of the record, in any order. It reads ``dtd_freeze`` at the
+bit of ``dtd_stat_channel`` in the cycle of ``dtd_stat_valid``, and
+``tone_nlp_off`` at the bit of the record's channel in the cycle of
+``tone_done``. The configuration is read while the record is in progress, up
+to its Sout. Counted from the cycle of ``rec_taken``, with ``f``, ``t_d`` and
+``t_t`` the cycles of the three pulses, the ports show:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - ``nlp_idle`` low
+     - 1
+   * - ``nlp_busy`` high, for a record that closes a block
+     - 1, until the cycle in which the refit finishes
+   * - Refit request of a closed block
+     - 10
+   * - ``sout_wr_valid`` and ``nlp_stat_valid``
+     - ``max(43, f + 27, t_d + 10, t_t + 10)``
+   * - ``nlp_idle`` high again
+     - 12 cycles after ``sout_wr_valid``
+
+Every closing record starts a refit, so ``nlp_busy`` also rises for a block
+with too few qualifying samples. A successful refit is held until the next
+accepted strobe. From the cycle after that strobe ``nlp_idle`` stays low until
+the fit is stored in the channel's context, which takes 3 cycles once the
+record in progress, if any, has finished. A restart of the channel before then
+discards the fit.
+
 Performance
 -----------
 
