@@ -76,6 +76,7 @@ module mh_nlp #(
   localparam integer WordIdxW = `MH_NLP_WORD_IDX_W;
   localparam integer StepW = `MH_NLP_STEP_W;
   localparam integer CoefSetW = CoefW * Order;
+  localparam integer CoefHalfW = CoefSetW / 2;
   localparam integer AcfSetW = AcfW * (Order + 1);
   localparam integer WordsPerChannel = 1 << WordIdxW;
   localparam integer Depth = WordsPerChannel * NUM_CHANNELS;
@@ -435,10 +436,11 @@ module mh_nlp #(
       ram_channel = hold_channel_reg;
       ram_word    = WordFitFirst + step_reg[WordIdxW-1:0];
       case (ram_word)
-        WordFitFirst: ram_wdata = {1'b0, hold_coef_reg[3*CoefW-1:0]};
-        WordCoefHigh: ram_wdata = {1'b0, hold_coef_reg[CoefSetW-1:3*CoefW]};
-        WordGain:     ram_wdata = {{(WordW - GainW) {1'b0}}, hold_gain_reg};
-        default:      ram_wdata = write_data;
+        WordFitFirst: ram_wdata = {{(WordW - CoefHalfW) {1'b0}}, hold_coef_reg[CoefHalfW-1:0]};
+        WordCoefHigh:
+        ram_wdata = {{(WordW - CoefHalfW) {1'b0}}, hold_coef_reg[CoefSetW-1:CoefHalfW]};
+        WordGain: ram_wdata = {{(WordW - GainW) {1'b0}}, hold_gain_reg};
+        default: ram_wdata = write_data;
       endcase
     end
   end

@@ -85,7 +85,16 @@ module mh_nlp_path #(
   localparam signed [NoiseSumW-1:0] SampleMax = 32767;
   localparam signed [NoiseSumW-1:0] SampleMin = -32768;
 
-  // Context word numbers
+  // Context words and their fields
+  localparam integer CountLsb = AcfW;
+  localparam integer SeenLsb = CountLsb + CountW;
+  localparam integer HqLsb = SeenLsb + SeenW;
+  localparam integer HistoryLsb = AcfW;
+  localparam integer WeightVLsb = PowerW;
+  localparam integer QuietLsb = PowerW;
+  localparam integer WeightWLsb = LfsrW;
+  localparam integer NoiseLowTaps = 4;
+  localparam integer CoefLowTaps = 3;
   localparam [WordIdxW-1:0] WordHead = 0;
   localparam [WordIdxW-1:0] WordAcfLast = 6;
   localparam [WordIdxW-1:0] WordBackground = 7;
@@ -111,6 +120,7 @@ module mh_nlp_path #(
   localparam [StepW-1:0] CalcNoise = 11;
   localparam [StepW-1:0] CalcCount = 12;
   localparam [StepW-1:0] CalcShift = 16;
+  localparam [StepW-1:0] OpGain = 1;
   localparam [StepW-1:0] OpCoefFirst = 2;
   localparam [StepW-1:0] OpCoefLast = 7;
   localparam [StepW-1:0] OpHistoryFirst = 8;
@@ -126,6 +136,7 @@ module mh_nlp_path #(
   localparam [StepW-1:0] MixOutput = 8;
 
   integer k;
+  integer lane;
 
   // Context fields
   reg signed [AcfW-1:0] acf_reg[0:Order];
@@ -230,41 +241,41 @@ module mh_nlp_path #(
       case (load_word)
         WordHead: begin
           acf_reg[0] <= load_data[AcfW-1:0];
-          count_reg  <= load_data[47:40];
-          seen_reg   <= load_data[55:48];
-          hq_reg     <= load_data[61:56];
+          count_reg  <= load_data[CountLsb+:CountW];
+          seen_reg   <= load_data[SeenLsb+:SeenW];
+          hq_reg     <= load_data[HqLsb+:Order];
         end
         WordBackground: begin
           bg_reg <= load_data[PowerW-1:0];
-          v_reg  <= load_data[53:37];
+          v_reg  <= load_data[WeightVLsb+:WeightW];
         end
         WordPower: begin
           ps_reg    <= load_data[PowerW-1:0];
-          quiet_reg <= load_data[52:37];
+          quiet_reg <= load_data[QuietLsb+:QuietW];
         end
         WordLfsr: begin
           lfsr_reg <= load_data[LfsrW-1:0];
-          w_reg    <= load_data[48:32];
+          w_reg    <= load_data[WeightWLsb+:WeightW];
         end
         WordNoiseLow: begin
-          noise_reg[1] <= load_data[15:0];
-          noise_reg[2] <= load_data[31:16];
-          noise_reg[3] <= load_data[47:32];
-          noise_reg[4] <= load_data[63:48];
+          for (k = 1; k <= NoiseLowTaps; k = k + 1) begin
+            noise_reg[k] <= load_data[SampleW*(k-1)+:SampleW];
+          end
         end
         WordNoiseHigh: begin
-          noise_reg[5] <= load_data[15:0];
-          noise_reg[6] <= load_data[31:16];
+          for (k = NoiseLowTaps + 1; k <= Order; k = k + 1) begin
+            noise_reg[k] <= load_data[SampleW*(k-NoiseLowTaps-1)+:SampleW];
+          end
         end
         WordCoefLow: begin
-          coef_reg[1] <= load_data[20:0];
-          coef_reg[2] <= load_data[41:21];
-          coef_reg[3] <= load_data[62:42];
+          for (k = 1; k <= CoefLowTaps; k = k + 1) begin
+            coef_reg[k] <= load_data[CoefW*(k-1)+:CoefW];
+          end
         end
         WordCoefHigh: begin
-          coef_reg[4] <= load_data[20:0];
-          coef_reg[5] <= load_data[41:21];
-          coef_reg[6] <= load_data[62:42];
+          for (k = CoefLowTaps + 1; k <= Order; k = k + 1) begin
+            coef_reg[k] <= load_data[CoefW*(k-CoefLowTaps-1)+:CoefW];
+          end
         end
         WordGain: begin
           gain_reg <= load_data[GainW-1:0];
@@ -272,7 +283,7 @@ module mh_nlp_path #(
         default: begin
           if (load_word <= WordAcfLast) begin
             acf_reg[load_word[LagW-1:0]] <= load_data[AcfW-1:0];
-            he_reg[load_word[LagW-1:0]]  <= load_data[55:40];
+            he_reg[load_word[LagW-1:0]]  <= load_data[HistoryLsb+:SampleW];
           end
         end
       endcase
@@ -324,6 +335,8 @@ module mh_nlp_path #(
     end
 
     // Crossfade weights
+    // The targets are 0 and 65536 and the weights never leave that range, so
+    // each update is one step clamped at its target.
     if (mix_valid && (step == MixWeights)) begin
       if (rec_disable) begin
         v_reg <= (v_start > {1'b0, fade}) ? v_start - {1'b0, fade} : {WeightW{1'b0}};
@@ -350,6 +363,8 @@ module mh_nlp_path #(
   end
 
   // Select the multiplier operands
+  // Operands chosen in step i reach prod_reg at the end of step i+1, so the
+  // product is used in step i+2.
   always @(*) begin
     op_a_next = {{(OpAW - SampleW) {e_value[SampleW-1]}}, e_value};
     op_b_next = {{(OpBW - SampleW) {e_value[SampleW-1]}}, e_value};
@@ -360,7 +375,7 @@ module mh_nlp_path #(
       end else if (mix_valid && (step == MixOpOutput)) begin
         op_a_next = $signed({{(OpAW - WeightW) {1'b0}}, w_reg});
         op_b_next = rc_reg;
-      end else if (calc_valid && (step == CalcQuiet)) begin
+      end else if (calc_valid && (step == OpGain)) begin
         op_a_next = $signed({{(OpAW - GainW) {1'b0}}, gain_reg});
         op_b_next = {lfsr_reg[SampleW-1], lfsr_reg[SampleW-1:0]};
       end else if (calc_valid && (step >= OpCoefFirst) && (step <= OpCoefLast)) begin
@@ -464,32 +479,36 @@ module mh_nlp_path #(
     case (write_word)
       WordHead: begin
         write_data[AcfW-1:0] = acf_reg[0];
-        write_data[47:40] = count_reg;
-        write_data[55:48] = seen_reg;
-        write_data[61:56] = hq_reg;
+        write_data[CountLsb+:CountW] = count_reg;
+        write_data[SeenLsb+:SeenW] = seen_reg;
+        write_data[HqLsb+:Order] = hq_reg;
       end
       WordBackground: begin
         write_data[PowerW-1:0] = bg_reg;
-        write_data[53:37] = v_reg;
+        write_data[WeightVLsb+:WeightW] = v_reg;
       end
       WordPower: begin
         write_data[PowerW-1:0] = ps_reg;
-        write_data[52:37] = quiet_reg;
+        write_data[QuietLsb+:QuietW] = quiet_reg;
       end
       WordLfsr: begin
         write_data[LfsrW-1:0] = lfsr_reg;
-        write_data[48:32] = w_reg;
+        write_data[WeightWLsb+:WeightW] = w_reg;
       end
       WordNoiseLow: begin
-        write_data = {noise_reg[4], noise_reg[3], noise_reg[2], noise_reg[1]};
+        for (lane = 1; lane <= NoiseLowTaps; lane = lane + 1) begin
+          write_data[SampleW*(lane-1)+:SampleW] = noise_reg[lane];
+        end
       end
       WordNoiseHigh: begin
-        write_data[31:0] = {noise_reg[6], noise_reg[5]};
+        for (lane = NoiseLowTaps + 1; lane <= Order; lane = lane + 1) begin
+          write_data[SampleW*(lane-NoiseLowTaps-1)+:SampleW] = noise_reg[lane];
+        end
       end
       default: begin
         if (write_word <= WordAcfLast) begin
           write_data[AcfW-1:0] = acf_reg[write_word[LagW-1:0]];
-          write_data[55:40]    = he_reg[write_word[LagW-1:0]];
+          write_data[HistoryLsb+:SampleW] = he_reg[write_word[LagW-1:0]];
         end
       end
     endcase
