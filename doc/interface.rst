@@ -1376,9 +1376,9 @@ clears the bit.
 
 ``irq`` is registered. Outside reset, ``irq`` in cycle c is the OR of
 ``IRQ_STATUS & IRQ_ENABLE`` as a read in cycle c - 1 would return them. An
-event whose bit is enabled therefore raises ``irq`` in cycle t + N + 2, and a
-write to ``IRQ_STATUS`` or ``IRQ_ENABLE`` whose access phase is in cycle a
-changes ``irq`` in cycle a + 2 at the earliest.
+event whose bit is enabled therefore raises ``irq`` in cycle t + N + 2, and
+``irq`` follows a write to ``IRQ_STATUS`` or ``IRQ_ENABLE`` whose access phase
+is in cycle a from cycle a + 2 on.
 
 ``FRAME_LOAD`` changes at the end of the engine's first idle cycle of a frame.
 A read of ``STATUS`` in cycle c returns ``ENGINE_BUSY`` = 1 when c is T0 of an
