@@ -425,7 +425,7 @@ module mh_nlp #(
   end
 
   assign nlp_busy = close_reg || refit_busy;
-  assign nlp_idle = (state_reg == StIdle) && !(hold_valid_reg && hold_armed_reg);
+  assign nlp_idle = rst_n && (state_reg == StIdle) && !(hold_valid_reg && hold_armed_reg);
 
   // Address the context RAM
   always @(*) begin

@@ -226,6 +226,9 @@ module mh_nlp_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) frame_accept |-> !nlp_busy);
 
   // Nothing is accepted in reset
+  a_reset_not_idle :
+  assert property (@(posedge clk) !rst_n |-> !nlp_idle);
+
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> (!sout_wr_valid && !nlp_busy && !refit_start));
 
