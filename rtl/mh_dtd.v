@@ -188,6 +188,7 @@ module mh_dtd #(
   reg         [       ChW-1:0] channel_reg;
   reg         [   SampleW-1:0] rin_reg;
   reg         [   SampleW-1:0] sin_reg;
+  reg         [   SampleW-1:0] sin_abs_reg;
   reg         [   SampleW-1:0] y_reg;
   reg         [   SampleW-1:0] e_reg;
   reg         [   SampleW-1:0] max_abs_reg;
@@ -282,7 +283,6 @@ module mh_dtd #(
   reg                          ncc_reg;
   wire        [    RightW-1:0] right_amount;
   wire        [  ProductW-1:0] lost_bits;
-  wire        [   SampleW-1:0] sin_abs;
 
   // Decision and tracking
   reg                          dt_reg;
@@ -367,6 +367,7 @@ module mh_dtd #(
       channel_reg      <= rec_channel;
       rin_reg          <= rec_rin;
       sin_reg          <= rec_sin;
+      sin_abs_reg      <= magnitude(rec_sin);
       y_reg            <= rec_y;
       e_reg            <= rec_e;
       max_abs_reg      <= rec_max_abs;
@@ -593,8 +594,6 @@ module mh_dtd #(
   end
 
   // Collect the NCC operands
-  assign sin_abs = magnitude(sin_reg);
-
   always @(posedge clk) begin
     if (step_reg == StepAbs) begin
       abs_pyd_reg <= leak_out[PowerW-1] ? (~leak_out + 1'b1) : leak_out;
@@ -615,7 +614,7 @@ module mh_dtd #(
       a_zero_reg <= zero_out;
     end
     if (step_reg == StepHit) begin
-      hit_reg <= ({1'b0, sin_abs, {(SampleW - 1) {1'b0}}} >= mul_low);
+      hit_reg <= ({1'b0, sin_abs_reg, {(SampleW - 1) {1'b0}}} >= mul_low);
     end
     if (step_reg == StepTm) begin
       tm_reg <= mul_low;
