@@ -43,6 +43,7 @@ module mh_tone_sva #(
   reg                    stat_seen;
   reg     [    AgeW-1:0] age;
   reg     [`MH_CH_W-1:0] taken_channel;
+  reg                    discarded;
 
   // Context words written since the channel last became fresh
   reg     [   Depth-1:0] written;
@@ -77,6 +78,17 @@ module mh_tone_sva #(
       if (waiting_idle && (age != AgeMax)) begin
         age <= age + 1'b1;
       end
+    end
+  end
+
+  // Note a record discarded by a restart or a cleared enable bit
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      discarded <= 1'b0;
+    end else if (rec_taken) begin
+      discarded <= chan_restart[rec_channel] || !cfg_tone_enable[rec_channel];
+    end else if (waiting_idle && (chan_restart[taken_channel] || !cfg_tone_enable[taken_channel])) begin
+      discarded <= 1'b1;
     end
   end
 
@@ -175,6 +187,12 @@ module mh_tone_sva #(
   a_write_live_channel :
   assert property (@(posedge clk) disable iff (!rst_n)
       (ram_en && ram_we) |-> (!chan_restart[access_channel] && cfg_tone_enable[access_channel]));
+
+  a_nothing_after_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_en |-> !discarded);
+
+  a_no_event_after_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) (tone_answer || tone_reversal) |-> !discarded);
 
   a_access_own_channel :
   assert property (@(posedge clk) disable iff (!rst_n) ram_en |-> (access_channel == taken_channel));
