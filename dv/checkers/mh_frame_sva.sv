@@ -31,6 +31,8 @@ module mh_frame_sva #(
     input logic [4:0] step_done_channel,
     input logic       rec_taken,
     input logic       sout_wr_valid,
+    input logic [4:0] sout_wr_channel,
+    input logic       sout_wr_subframe,
     input logic       nlp_busy,
 
     input logic frame_accept,
@@ -62,6 +64,7 @@ module mh_frame_sva #(
   int          expected_jobs_q;
   int          started_q;
   int          sout_pending_q;
+  logic [63:0] sout_owed_q;
   logic        order_valid_q;
   logic [ 5:0] last_job_q;
   logic        sout_hold_q;
@@ -120,6 +123,7 @@ module mh_frame_sva #(
       expected_jobs_q <= 0;
       started_q <= 0;
       sout_pending_q <= 0;
+      sout_owed_q <= '0;
       order_valid_q <= 1'b0;
       last_job_q <= '0;
       sout_hold_q <= 1'b0;
@@ -150,6 +154,8 @@ module mh_frame_sva #(
       else if (rec_taken) outstanding_q <= 1'b0;
 
       sout_pending_q <= sout_pending_q + int'(job_valid) - int'(sout_wr_valid);
+      if (sout_wr_valid) sout_owed_q[{sout_wr_channel, sout_wr_subframe}] <= 1'b0;
+      if (job_valid) sout_owed_q[{job_channel, job_subframe}] <= 1'b1;
 
       if (idle_now) in_frame_q <= 1'b0;
       if (frame_accept) begin
@@ -273,6 +279,12 @@ module mh_frame_sva #(
   a_sout_write_owed :
   assert property (@(posedge clk) disable iff (!rst_n) sout_wr_valid |-> sout_pending_q > 0);
 
+  a_sout_write_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sout_wr_valid |-> sout_owed_q[{sout_wr_channel, sout_wr_subframe}])
+  else $error("Sout written for channel %0d subframe %0d, whose job has no Sout owed",
+              sout_wr_channel, sout_wr_subframe);
+
   a_step_channel :
   assert property (@(posedge clk) disable iff (!rst_n)
       step_done |-> int'(step_done_channel) < NUM_CHANNELS);
@@ -321,6 +333,8 @@ bind mh_frame mh_frame_sva #(
     .step_done_channel(step_done_channel),
     .rec_taken(rec_taken),
     .sout_wr_valid(sout_wr_valid),
+    .sout_wr_channel(sout_wr_channel),
+    .sout_wr_subframe(sout_wr_subframe),
     .nlp_busy(nlp_busy),
     .frame_accept(frame_accept),
     .frame_reject(frame_reject),
