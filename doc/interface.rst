@@ -850,6 +850,12 @@ With the defaults, the consecutive-block test tolerates a frequency offset
 below 25 Hz and the bridged test one below 12.5 Hz, because the residual
 advance must stay under 90 degrees.
 
+ABS must be nonzero. With ABS = 0 a silent block qualifies and signals, so a
+channel raises ANSWER on silence and is never released. The configuration is
+read when the record is taken. A record that raises ANSWER or REVERSAL and
+releases it again (possible only after a change of MIN_BLOCKS or TONE_RELEASE)
+leaves the flag clear and sets no status bit.
+
 Detector context
 ~~~~~~~~~~~~~~~~
 
