@@ -1394,13 +1394,13 @@ The detector events (EPC and DIVERGE from the double-talk detector, TONE_ANSWER
 and TONE_REVERSAL from the tone disabler) are internal, and software sees them
 only through the registers. ``EPC_COUNT``, ``DIVERGE_COUNT`` and the status bit
 change at the end of the cycle p of the unit's event pulse (t = p and N = 0 in
-the rule above), so an enabled bit raises ``irq`` in cycle p + 2. The pulse comes no
-later than the unit's done pulse for the record that declared the event, so the
-registers change no later than the end of cycle ``rec_taken`` + 120 of that
-record, and a read in cycle ``rec_taken`` + 121 or later returns the new value.
-The engine becomes idle only after every done pulse of its frame, so every
-detector event of a frame is in the registers before the frame's first idle
-cycle, and before ``STATUS.ENGINE_BUSY`` reads zero.
+the rule above), so an enabled bit raises ``irq`` in cycle p + 2. The pulse
+comes no later than the unit's done pulse for the record that declared the
+event, so the registers change no later than the end of cycle ``rec_taken`` +
+120 of that record, and a read in cycle ``rec_taken`` + 121 or later returns
+the new value. The engine becomes idle only after every done pulse of its
+frame, so every detector event of a frame is in the registers before the
+frame's first idle cycle, and before ``STATUS.ENGINE_BUSY`` reads zero.
 
 Per-channel statistics (``CH_STATE``, ``CH_POWER``, ``CH_L1``, ``CH_ERLE``,
 ``CH_TONE``) are snapshots taken at the end of T0 of each accepted strobe, so a
