@@ -277,6 +277,7 @@ the step scalars of every job of the frame have been written and no comfort
 noise refit is in progress. Its first idle cycle is the latest of the cycle
 after the last ``sout_wr_valid``, the second cycle after the last
 ``step_done`` of the frame and the cycle after ``nlp_busy`` was last high.
+In a frame without jobs (no channel enabled) the first idle cycle is T0 + 2.
 ``FRAME_LOAD`` holds the number of cycles from T0 to the first idle cycle of the
 last accepted frame.
 
