@@ -1097,14 +1097,14 @@ The processor handles each record in this order::
     repeat 16 times:
         lfsr = (lfsr >> 1) xor (0x80200003 if lfsr[0] = 1, else 0)
     u   = lfsr[15:0] as a signed value
-    x   = (g * u) >>> 17
+    x   = (g * u + 2^16) >>> 17
     fb  = sum of a[i] * c[i] for i = 1 .. 6                 exact
     cn  = sat_16(x - ((fb + 2^14) >>> 15))
     c[6..2] = c[5..1], c[1] = cn
 
     # decisions
     on   = en and not off and not dis
-    gate = on and far and not dt and (ERL + ERLE >= THRESHOLD)
+    gate = on and fit and far and not dt and (ERL + ERLE >= THRESHOLD)
     vt   = 0 if dis, else 65536
     wt   = 0 if gate, else 65536
     v    = min(v + FADE, vt) if v < vt, else max(v - FADE, vt)
@@ -1115,7 +1115,10 @@ The processor handles each record in this order::
     Sout = (w*res + (65536 - w)*cn + 2^15) >>> 16
 
 ``ps - bg`` is a signed difference and ``>>>`` floors it, so the background
-moves toward ``ps`` by at least one unit while they differ. ERL + ERLE is a
+moves toward ``ps`` by at least one unit while they differ. A FADE, ATTACK or
+RELEASE of zero is taken as 65536, which switches in one sample. The excitation
+is rounded rather than floored, because a mean offset in x would be amplified
+by the DC gain of a low-pass fit. ERL + ERLE is a
 17-bit signed sum compared with the signed THRESHOLD. Both mixes are convex, so
 Sout never leaves the 16-bit range.
 
@@ -1130,8 +1133,8 @@ Gating and crossfades
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``w`` is the weight of the residual against the comfort noise. While the far
-end talks alone, with the combined loss ERL + ERLE at or above THRESHOLD, the
-gate closes and ``w`` falls by ATTACK per sample, so the residual echo fades
+end talks alone, with the combined loss ERL + ERLE at or above THRESHOLD and
+a comfort-noise level known from a refit, the gate closes and ``w`` falls by ATTACK per sample, so the residual echo fades
 into comfort noise. Near-end speech (double talk), the end of far-end activity,
 a register or a tone turning the processor off opens the gate, and ``w`` rises
 by RELEASE per sample. ``v`` is the weight of e(n) against d(n). When a pass is
@@ -1162,16 +1165,18 @@ phase of frame k is ``k mod 80``. The 10 ms block of channel c closes at the
 channel's first record in every frame whose phase is c. That record hands the
 block to the refit and starts the next block, so at most one channel refits per
 frame, and the blocks of a channel are 80 frames long. The refit runs in the
-background and changes nothing unless it succeeds. A successful refit installs
-``a[1..6]``, ``g`` and sets ``fit``. The new fit is used from the channel's
+background. A block with enough qualifying samples installs ``a[1..6]`` and
+``g`` and sets ``fit``, and a block with too few changes nothing. The new fit is used from the channel's
 first record after the next accepted strobe, whatever the time at which the
 refit finishes.
 
 The refit of a block with R, count and bg does::
 
-    if count < max(MIN_QUALIFY, 1):   keep the previous fit
+    if count < max(MIN_QUALIFY, 1):   keep the previous fit and stop
+    flat = 0
 
-    # normalize
+    # normalize (R[0] = 0 gives a flat filter)
+    if R[0] = 0:  flat = 1, skip to the gain
     j    = MSB index of R[0]
     r[i] = R[i] >>> (j - 22) if j >= 22, else R[i] << (22 - j)     i = 0 .. 6
     r[0] = r[0] + (r[0] >> 9)
@@ -1182,7 +1187,7 @@ The refit of a block with R, count and bg does::
         acc     = r[m] + ((sum of a[i] * r[m-i] for i = 1 .. m-1) + 2^14) >>> 15
         (rr,kk) = recip(E)
         kq      = -((acc * rr + 2^kk) >>> (kk + 1))
-        if kq <= -32768 or kq >= 32768:   keep the previous fit
+        if kq <= -32768 or kq >= 32768:   flat = 1, skip to the gain
         a[i]    = sat_21(a[i] + ((kq * a[m-i] + 2^14) >>> 15))  for i = 1 .. m-1,
                   all from the values before this step
         a[m]    = kq
@@ -1191,17 +1196,21 @@ The refit of a block with R, count and bg does::
         rho     = (rho * f) >> 16
 
     # excitation gain
+    if flat:  a[1..6] = 0, rho = 65536
     g = isqrt((3 * bg * rho) >> 18)
+    install a[1..6] and g, fit = 1
 
 ``recip`` is the shared reciprocal of Step scalars, reached through the
 low-priority port, and ``isqrt`` is the integer square root (floor). ``kq`` is
 the reflection coefficient in Q1.15, ``rho`` is the prediction error power
 relative to ``r[0]`` in Q0.16, and ``acc`` is below 2^31 in magnitude. The
 guard on ``kq`` keeps the all-pole filter stable, because every reflection
-coefficient of an accepted fit has a magnitude below one. A block with too few
-qualifying samples, with R[0] = 0 or with a rejected reflection coefficient
-keeps the previous fit, and a fresh channel has ``g = 0`` and a flat filter, so
-it sends silence in place of comfort noise until its first successful refit.
+coefficient of an accepted fit has a magnitude below one. A block with R[0] = 0
+or with a rejected reflection coefficient still sets the level, with a flat
+filter, so a background that falls to silence is followed. A block with too
+few qualifying samples keeps the previous fit. A fresh channel has ``g = 0``, a
+flat filter and ``fit`` clear, and its gate stays open until its first refit,
+so the residual passes rather than silence.
 
 The level follows from the uniform excitation u, whose variance is 2^30/3.
 The excitation x then has the power ``bg * rho / 64``, and the all-pole filter
@@ -1213,10 +1222,12 @@ Processor timing
 
 ``mh_nlp`` writes Sout no later than 180 cycles after ``rec_taken`` and has
 finished the record, context writes included, no later than 200 cycles after
-it. The refit of a block is finished, and the processor's busy signal is low,
-no more than 1,000 cycles after the record that closed it. ``nlp_busy`` is one
-of the conditions of the engine's idle state, so every refit ends within the
-frame in which it starts.
+it. The refit of a block is finished no more than 1,000 cycles after the record
+that closed it. ``nlp_busy`` rises in the cycle after ``rec_taken`` of every
+record and stays high until the record's context writes and any refit that it
+started are finished. ``nlp_busy`` is one of the conditions of the engine's
+idle state, so every record and every refit ends within the frame in which it
+starts, and a restart never meets the processor's unfinished work.
 
 Performance
 -----------
@@ -1893,8 +1904,10 @@ are:
    * - ``mh_norm``
      - ``dtd_idle``, ``tone_idle``, ``nlp_idle``, ``dtd_done``,
        ``tone_done``, ``dtd_freeze``, ``dtd_boost``, ``dtd_clear_valid``,
-       ``dtd_clear_channel``, ``tone_disable``, ``cfg_epc_boost``
-     - ``norm_far_valid``, ``norm_far_active``
+       ``dtd_clear_channel``, ``tone_disable``, ``cfg_epc_boost``,
+       ``lp_recip_req``, ``lp_recip_in``
+     - ``norm_far_valid``, ``norm_far_active``, ``lp_recip_ready``,
+       ``lp_recip_valid``, ``lp_recip_mant``, ``lp_recip_exp``
    * - ``mh_frame``
      - ``nlp_busy``, and ``sout_wr_*`` from ``mh_nlp``
      -
@@ -1903,6 +1916,9 @@ are:
        ``tone_reversal``, ``tone_stat_*``, ``nlp_stat_*``
      - every ``cfg_`` bus above
 
+Every tail unit pulses its done and stat signals exactly once for every record
+it takes, including a missing record and a record of a channel whose tone
+disabler is not enabled, which change nothing else.
 ``dtd_stat_valid`` pulses in the cycle of ``dtd_done`` or earlier, and
 ``dtd_freeze`` already shows the record's ``dt`` in that cycle.
 ``tone_stat_valid`` pulses in the cycle of ``tone_done`` or earlier, and
@@ -1926,7 +1942,7 @@ before it answers the channel's next job.
    * - ``nlp_busy``
      - nlp
      - frame
-     - High while a refit is in progress
+     - High while a record or a refit is in progress (see Processor timing)
    * - ``sout_wr_valid``, ``sout_wr_channel``, ``sout_wr_subframe``,
        ``sout_wr_data``
      - nlp
