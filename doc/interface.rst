@@ -564,11 +564,12 @@ The detector processes a record that is not missing in this order::
     Pyd = leak(Pyd, y*d, SMOOTH)                 47-bit signed
 
     # Geigel test confirmed by NCC
-    hit = (|d| << 15) >= THETA * M               |-2^15| = 2^15
-    if far = 0:                     hang = 0,         dt = 0
-    elif hit and ncc(Pyd, Pd, Py):  hang = HANGOVER,  dt = 1
-    elif hang > 0:                  hang = hang - 1,  dt = 1
-    else:                           dt = 0
+    hit     = (|d| << 15) >= THETA * M           |-2^15| = 2^15
+    trained = peak >= TRAINED * 256              signed, peak before this record
+    if far = 0:                                 hang = 0,         dt = 0
+    elif hit and trained and ncc(Pyd, Pd, Py):  hang = HANGOVER,  dt = 1
+    elif hang > 0:                              hang = hang - 1,  dt = 1
+    else:                                       dt = 0
 
     # raised step
     if boost > 0: boost = boost - 1
@@ -603,6 +604,14 @@ and is reported as ``CH_STATE.DOUBLE_TALK``. A confirmed hit keeps the flag set
 for HANGOVER further samples. The flag is clear while the far end is inactive,
 because those passes are frozen anyway and a Geigel hit on far-end silence
 would otherwise reach into the next far-end burst.
+
+A hit is confirmed only once the channel is trained, that is once its ERLE has
+reached TRAINED dB since the last restart, clear or divergence (an echo-path
+change restarts the peak from the current ERLE). Before that the echo estimate
+carries too little of the echo to tell echo from near-end speech, and a
+confirmed hit would freeze the very adaptation that trains it. At an ERL of
+6 dB the echo itself often reaches the Geigel threshold, so without this rule
+a cleared channel can stay frozen for many frames.
 
 The cross-correlation test ``Pyd^2 <= NCC_T2 * Pd * Py / 2^16`` is made on
 16-bit mantissas. ``norm(V)`` and the MSB index are as in Step scalars::
@@ -1475,9 +1484,10 @@ accepted strobe like the other SH registers.
      - [15:0] THETA, Geigel threshold factor, Q1.15; [31:16] HANGOVER, samples
    * - 0x084
      - DTD_NCC
-     - 0x0096_C000
+     - 0x0696_C000
      - [15:0] NCC_T2, squared correlation threshold, Q0.16; [19:16] SMOOTH,
-       detector power shift; [23:20] TRACK, tracking power shift
+       detector power shift; [23:20] TRACK, tracking power shift; [31:24]
+       TRAINED, ERLE in whole dB from which Geigel hits are confirmed
    * - 0x088
      - EPC_DETECT
      - 0x0190_0600
