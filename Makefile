@@ -37,7 +37,7 @@ CONFIG_unitsmall := -GNUM_CHANNELS=2 -GMAX_TAPS=8
 TESTS := \
 	slot_2000@ship erle@erle pulse_far_end@erle \
 	selftest@model \
-	filt_mem@unit filt_mem@unitsmall \
+	filt_mem@unit filt_mem@unitsmall refit@unitrefit refit@unitrefit:2 \
 	basic@mid random_traffic@mid random_traffic@mid:2 random_traffic@mid:3 \
 	reset_mid_traffic@mid reset_mid_traffic@mid:2 reset_mid_traffic@mid:3 enable_disable@mid \
 	strobe_edge_beats@mid strobe_edge_beats@mid:2 \
@@ -87,6 +87,14 @@ $(BUILD)/unit_%/sim: $(UNIT_RTL) dv/unit/mh_filt_mem_tb.sv $(UNIT_CHECKERS) $(CO
 		$(UNIT_RTL) $(UNIT_CHECKERS) $(CONFIG_$*) --Mdir $(BUILD)/unit_$* -o sim \
 		> $(BUILD)/unit_$*.build.log 2>&1 || { tail -30 $(BUILD)/unit_$*.build.log; exit 1; }
 
+$(BUILD)/unitrefit/sim: $(wildcard $(RTL_DIR)/mh_nlp_refit*.v) dv/unit/mh_nlp_refit_tb.sv \
+		dv/checkers/mh_nlp_refit_sva.sv $(COV_VLT)
+	@echo "build: refit unit testbench"
+	@mkdir -p $(BUILD)
+	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --top-module mh_nlp_refit_tb -I$(RTL_DIR) dv/unit/mh_nlp_refit_tb.sv \
+		$(wildcard $(RTL_DIR)/mh_nlp_refit*.v) dv/checkers/mh_nlp_refit_sva.sv --Mdir $(BUILD)/unitrefit -o sim \
+		> $(BUILD)/unitrefit.build.log 2>&1 || { tail -30 $(BUILD)/unitrefit.build.log; exit 1; }
+
 $(BUILD)/model_selftest/sim: dv/tb/mh_ref_pkg.sv dv/tb/mh_ref_selftest.sv rtl/mh_defs.vh
 	@echo "build: reference model self-test"
 	@mkdir -p $(BUILD)
@@ -95,7 +103,7 @@ $(BUILD)/model_selftest/sim: dv/tb/mh_ref_pkg.sv dv/tb/mh_ref_selftest.sv rtl/mh
 		> $(BUILD)/model_selftest.build.log 2>&1 || { tail -30 $(BUILD)/model_selftest.build.log; exit 1; }
 
 # Map each test to its binary and coverage file
-binary = $(if $(filter model,$(2)),$(BUILD)/model_selftest/sim,$(if $(filter unit unitsmall,$(2)),$(BUILD)/unit_$(2)/sim,$(BUILD)/sim_$(2)/sim))
+binary = $(if $(filter model,$(2)),$(BUILD)/model_selftest/sim,$(if $(filter unitrefit,$(2)),$(BUILD)/unitrefit/sim,$(if $(filter unit unitsmall,$(2)),$(BUILD)/unit_$(2)/sim,$(BUILD)/sim_$(2)/sim)))
 test_name = $(word 1,$(subst @, ,$(1)))
 test_config = $(word 1,$(subst :, ,$(word 2,$(subst @, ,$(1)))))
 test_seed = $(or $(word 2,$(subst :, ,$(1))),1)

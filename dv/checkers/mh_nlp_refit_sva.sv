@@ -1,0 +1,156 @@
+// Refit engine checker
+
+`include "mh_defs.vh"
+
+module mh_nlp_refit_sva (
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire                      start,
+    input wire [      `MH_CH_W-1:0] start_channel,
+    input wire [             279:0] start_acf,
+    input wire                      busy,
+    input wire                      done,
+    input wire [      `MH_CH_W-1:0] done_channel,
+    input wire                      done_ok,
+    input wire [             125:0] done_coef,
+    input wire [              18:0] done_gain,
+    input wire                      lp_recip_req,
+    input wire [`MH_RECIP_IN_W-1:0] lp_recip_in,
+    input wire                      lp_recip_ready,
+    input wire                      lp_recip_valid
+);
+
+  localparam integer Lags = 7;
+  localparam integer AcfW = 40;
+  localparam integer RecipLatency = 12;
+  localparam integer AgeW = 11;
+  localparam [AgeW-1:0] DoneLimit = 1000;
+  localparam [AgeW-1:0] AgeMax = {AgeW{1'b1}};
+
+  // Refit in progress
+  reg  [      AgeW-1:0] age;
+  reg  [  `MH_CH_W-1:0] started_channel;
+  reg                   acf_bounded;
+
+  // Reciprocal requests in flight
+  wire                  take;
+  reg                   outstanding;
+  reg  [RecipLatency:1] taken_pipe;
+
+  // Every lag of an autocorrelation is bounded by R[0]
+  always @(*) begin
+    longint first;
+    longint lagged;
+    first = $signed(start_acf[AcfW-1:0]);
+    acf_bounded = (first >= 0);
+    for (int lag = 1; lag < Lags; lag++) begin
+      lagged = $signed(start_acf[lag*AcfW+:AcfW]);
+      if ((lagged > first) || (-lagged > first)) begin
+        acf_bounded = 1'b0;
+      end
+    end
+  end
+
+  // Age the refit from its start
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      age <= {AgeW{1'b0}};
+      started_channel <= {`MH_CH_W{1'b0}};
+    end else if (start) begin
+      age <= 1;
+      started_channel <= start_channel;
+    end else if (busy && (age != AgeMax)) begin
+      age <= age + 1'b1;
+    end
+  end
+
+  // Track the request in flight
+  assign take = lp_recip_req && lp_recip_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= 1'b0;
+      taken_pipe  <= {RecipLatency{1'b0}};
+    end else begin
+      taken_pipe <= {taken_pipe[RecipLatency-1:1], take};
+      if (take) begin
+        outstanding <= 1'b1;
+      end else if (lp_recip_valid) begin
+        outstanding <= 1'b0;
+      end
+    end
+  end
+
+  // Start and done
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+
+  a_busy_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> busy);
+
+  a_busy_until_done :
+  assert property (@(posedge clk) disable iff (!rst_n) (busy && !done) |=> busy);
+
+  a_done_ends_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> busy ##1 !busy);
+
+  a_done_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> (age <= DoneLimit));
+
+  a_done_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> (done_channel == started_channel));
+
+  a_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n) (done && done_ok) |-> !$isunknown(
+      {done_coef, done_gain}
+  ));
+
+  // The processor hands over sums of lag products, which Cauchy-Schwarz bounds
+  // by R[0]. The datapath widths rely on it.
+  a_start_acf_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> acf_bounded);
+
+  // Reciprocal port
+  // A request is raised only while no earlier one awaits its result, so at
+  // most one is outstanding, and it is held with its input until taken.
+  a_req_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) lp_recip_req |-> busy);
+
+  a_req_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) lp_recip_req |-> !outstanding);
+
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lp_recip_req && !lp_recip_ready) |=> (lp_recip_req && $stable(
+      lp_recip_in
+  )));
+
+  a_valid_matched :
+  assert property (@(posedge clk) disable iff (!rst_n) lp_recip_valid |-> (outstanding && taken_pipe[RecipLatency]));
+
+  a_idle_nothing_due :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> (!outstanding && !lp_recip_req));
+
+  // Reset leaves the engine idle
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n |=> (!busy && !done && !lp_recip_req));
+
+endmodule
+
+bind mh_nlp_refit mh_nlp_refit_sva u_refit_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(start),
+    .start_channel(start_channel),
+    .start_acf(start_acf),
+    .busy(busy),
+    .done(done),
+    .done_channel(done_channel),
+    .done_ok(done_ok),
+    .done_coef(done_coef),
+    .done_gain(done_gain),
+    .lp_recip_req(lp_recip_req),
+    .lp_recip_in(lp_recip_in),
+    .lp_recip_ready(lp_recip_ready),
+    .lp_recip_valid(lp_recip_valid)
+);

@@ -1,0 +1,742 @@
+// Comfort-noise refit engine
+
+`include "mh_defs.vh"
+
+module mh_nlp_refit (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        start,
+    input  wire [        `MH_CH_W-1:0] start_channel,
+    input  wire [               279:0] start_acf,
+    input  wire [                 7:0] start_count,
+    input  wire [                36:0] start_bg,
+    input  wire [                15:0] start_min_qualify,
+    output wire                        busy,
+    output wire                        done,
+    output wire [        `MH_CH_W-1:0] done_channel,
+    output wire                        done_ok,
+    output wire [               125:0] done_coef,
+    output wire [                18:0] done_gain,
+    output wire                        lp_recip_req,
+    output wire [  `MH_RECIP_IN_W-1:0] lp_recip_in,
+    input  wire                        lp_recip_ready,
+    input  wire                        lp_recip_valid,
+    input  wire [`MH_RECIP_MANT_W-1:0] lp_recip_mant,
+    input  wire [ `MH_RECIP_EXP_W-1:0] lp_recip_exp
+);
+
+  localparam integer ChW = `MH_CH_W;
+  localparam integer RecipW = `MH_RECIP_IN_W;
+  localparam integer MantW = `MH_RECIP_MANT_W;
+  localparam integer ExpW = `MH_RECIP_EXP_W;
+
+  // Block handed over by the processor
+  localparam integer Lags = 7;
+  localparam integer Order = 6;
+  localparam integer AcfW = 40;
+  localparam integer CountW = 8;
+  localparam integer QualifyW = 16;
+  localparam integer BgW = 37;
+
+  // Normalized autocorrelation, r[0] in [2^22, 2^23) before the correction
+  localparam integer NormTop = 22;
+  localparam integer NormW = 25;
+  localparam integer AlignW = AcfW + NormTop;
+  localparam integer CorrectShift = 9;
+  localparam integer LeadW = 6;
+
+  // Levinson-Durbin values
+  localparam integer FracBits = 15;
+  localparam integer CoefW = 21;
+  localparam integer ReflW = 16;
+  localparam integer SumW = 48;
+  localparam integer AccW = 32;
+  localparam integer QuotW = 48;
+  localparam integer HalfW = 16;
+  localparam integer UpdateProdW = ReflW + CoefW;
+  localparam integer UpdateW = UpdateProdW + 1;
+  localparam integer UpdateOutW = UpdateW - FracBits;
+  localparam integer SquareW = 2 * FracBits;
+  localparam integer FactorShift = 14;
+  localparam integer FactorW = 17;
+  localparam integer EnergyW = 24;
+  localparam integer RhoW = 17;
+  localparam integer ScaleShift = 16;
+  localparam integer OrderW = 3;
+  localparam integer IndexW = 3;
+
+  // Shared multiplier, 25 x 25 signed
+  localparam integer MulW = 25;
+  localparam integer ProdW = 2 * MulW;
+
+  // Excitation gain
+  localparam integer GainW = 19;
+  localparam integer TripleW = RhoW + 1;
+  localparam integer BgSplit = 24;
+  localparam integer BgHighW = BgW - BgSplit;
+  localparam integer GainShift = 18;
+  localparam integer GainLowW = BgSplit + TripleW - GainShift;
+  localparam integer GainHighW = BgHighW + TripleW;
+  localparam integer GainHighShift = BgSplit - GainShift;
+  localparam integer RadW = 2 * GainW;
+  localparam integer RemW = GainW + 1;
+  localparam integer RootCountW = 5;
+  localparam [RootCountW-1:0] RootLast = GainW[RootCountW-1:0] - 1'b1;
+
+  // Constants
+  localparam [RhoW-1:0] RhoOne = 17'h1_0000;
+  localparam [QuotW-1:0] QuotOne = {{(QuotW - 1) {1'b0}}, 1'b1};
+  localparam [OrderW-1:0] OrderFirst = 3'd1;
+  localparam [OrderW-1:0] OrderLast = Order[OrderW-1:0];
+  localparam [IndexW-1:0] IndexFirst = 3'd1;
+  localparam [IndexW-1:0] IndexLast = Order[IndexW-1:0];
+  localparam [ReflW-1:0] ReflMin = 16'h8000;
+
+  // Multiplier product kinds
+  localparam integer KindW = 4;
+  localparam [KindW-1:0] KindDot = 4'd0;
+  localparam [KindW-1:0] KindQuotLow = 4'd1;
+  localparam [KindW-1:0] KindQuotHigh = 4'd2;
+  localparam [KindW-1:0] KindSquare = 4'd3;
+  localparam [KindW-1:0] KindUpdate = 4'd4;
+  localparam [KindW-1:0] KindEnergy = 4'd5;
+  localparam [KindW-1:0] KindRho = 4'd6;
+  localparam [KindW-1:0] KindGainLow = 4'd7;
+  localparam [KindW-1:0] KindGainHigh = 4'd8;
+
+  // Sequencer states
+  localparam integer StateW = 5;
+  localparam [StateW-1:0] StateIdle = 5'd0;
+  localparam [StateW-1:0] StateCheck = 5'd1;
+  localparam [StateW-1:0] StateNormalize = 5'd2;
+  localparam [StateW-1:0] StateCorrect = 5'd3;
+  localparam [StateW-1:0] StateOrder = 5'd4;
+  localparam [StateW-1:0] StateDot = 5'd5;
+  localparam [StateW-1:0] StateDotDrain = 5'd6;
+  localparam [StateW-1:0] StateAcc = 5'd7;
+  localparam [StateW-1:0] StateRecipWait = 5'd8;
+  localparam [StateW-1:0] StateQuotHigh = 5'd9;
+  localparam [StateW-1:0] StateQuotDrain = 5'd10;
+  localparam [StateW-1:0] StateShift = 5'd11;
+  localparam [StateW-1:0] StateGuard = 5'd12;
+  localparam [StateW-1:0] StateSquare = 5'd13;
+  localparam [StateW-1:0] StateUpdate = 5'd14;
+  localparam [StateW-1:0] StateEnergy = 5'd15;
+  localparam [StateW-1:0] StateRho = 5'd16;
+  localparam [StateW-1:0] StateEnergyDrain = 5'd17;
+  localparam [StateW-1:0] StateTriple = 5'd18;
+  localparam [StateW-1:0] StateGainLow = 5'd19;
+  localparam [StateW-1:0] StateGainHigh = 5'd20;
+  localparam [StateW-1:0] StateGainDrain = 5'd21;
+  localparam [StateW-1:0] StateRoot = 5'd22;
+  localparam [StateW-1:0] StateDone = 5'd23;
+
+  integer                       slot;
+  integer                       coef_slot;
+
+  // Sequencer
+  reg         [     StateW-1:0] state_reg;
+  reg         [     StateW-1:0] state_next;
+  reg         [     OrderW-1:0] order_reg;
+  reg         [     IndexW-1:0] index_reg;
+  reg         [ RootCountW-1:0] root_count_reg;
+  reg                           ok_reg;
+  wire                          qualify_fail;
+  wire                          level_fail;
+  wire                          guard_ok;
+  wire                          pipe_idle;
+  wire                          index_end;
+
+  // Block
+  reg         [        ChW-1:0] channel_reg;
+  reg         [  Lags*AcfW-1:0] acf_reg;
+  reg         [     CountW-1:0] count_reg;
+  reg         [   QualifyW-1:0] qualify_reg;
+  reg         [        BgW-1:0] bg_reg;
+  reg         [      LeadW-1:0] lead_reg;
+
+  // Levinson-Durbin state
+  reg         [ Lags*NormW-1:0] r_reg;
+  reg         [Order*CoefW-1:0] coef_reg;
+  reg         [Order*CoefW-1:0] base_reg;
+  reg         [    EnergyW-1:0] energy_reg;
+  reg         [       RhoW-1:0] rho_reg;
+  reg         [    FactorW-1:0] factor_reg;
+  reg signed  [       SumW-1:0] sum_reg;
+  reg         [       AccW-1:0] acc_reg;
+  reg signed  [      QuotW-1:0] quot_reg;
+  reg         [      QuotW-1:0] scaled_reg;
+  reg         [      ReflW-1:0] refl_reg;
+  wire        [      NormW-1:0] r_first;
+  wire        [      NormW-1:0] r_first_corrected;
+  wire        [       ExpW-1:0] quot_shift;
+
+  // Operands picked by index
+  reg         [      CoefW-1:0] coef_index;
+  reg         [      NormW-1:0] r_lag;
+  reg         [      NormW-1:0] r_order;
+  reg         [      CoefW-1:0] base_lag;
+  reg         [      CoefW-1:0] base_product;
+
+  // Reciprocal port
+  reg                           req_reg;
+  reg                           waiting_reg;
+  reg                           have_reg;
+  reg         [      MantW-1:0] mant_reg;
+  reg         [       ExpW-1:0] exp_reg;
+  wire                          recip_take;
+
+  // Shared multiplier and its product tags
+  reg signed  [       MulW-1:0] mul_a_reg;
+  reg signed  [       MulW-1:0] mul_b_reg;
+  reg signed  [       MulW-1:0] mul_a_next;
+  reg signed  [       MulW-1:0] mul_b_next;
+  reg                           issue_next;
+  reg         [      KindW-1:0] kind_next;
+  reg                           issue_valid_reg;
+  reg         [      KindW-1:0] issue_kind_reg;
+  reg         [     IndexW-1:0] issue_index_reg;
+  reg                           product_valid_reg;
+  reg         [      KindW-1:0] product_kind_reg;
+  reg         [     IndexW-1:0] product_index_reg;
+  wire                          take_dot;
+  wire                          take_quot_low;
+  wire                          take_quot_high;
+  wire                          take_square;
+  wire                          take_update;
+  wire                          take_energy;
+  wire                          take_rho;
+  wire                          take_gain_low;
+  wire                          take_gain_high;
+
+  // Product consumers
+  wire        [ UpdateOutW-1:0] update_value;
+  wire        [      CoefW-1:0] update_sat;
+
+  // Excitation gain
+  reg         [    TripleW-1:0] triple_reg;
+  reg         [       RadW-1:0] radicand_reg;
+  reg         [      GainW-1:0] root_reg;
+  reg         [       RemW-1:0] rem_reg;
+  wire        [       RemW+1:0] root_shift;
+  wire        [       RemW+1:0] root_trial;
+  wire                          root_fits;
+
+  // Keep only the live bits of these values. Products stay below 2^48, and the
+  // rounding, scaling and root steps drop their low or high bits on purpose.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed  [      ProdW-1:0] product_reg;
+  wire signed [     AlignW-1:0] aligned;
+  wire signed [       SumW-1:0] acc_full;
+  wire        [    UpdateW-1:0] update_sum;
+  wire        [      SquareW:0] square_left;
+  wire        [       RemW+1:0] root_rest;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Leading one of R[0]
+  function [LeadW-1:0] lead_index;
+    input [AcfW-1:0] value;
+    integer bit_index;
+    begin
+      lead_index = {LeadW{1'b0}};
+      for (bit_index = 0; bit_index < AcfW; bit_index = bit_index + 1) begin
+        if (value[bit_index]) begin
+          lead_index = bit_index[LeadW-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Sign-extend a coefficient to a multiplier operand
+  function signed [MulW-1:0] coef_operand;
+    input [CoefW-1:0] value;
+    begin
+      coef_operand = {{(MulW - CoefW) {value[CoefW-1]}}, value};
+    end
+  endfunction
+
+  // Check the block
+  assign qualify_fail = (count_reg == {CountW{1'b0}}) ||
+      ({{(QualifyW - CountW) {1'b0}}, count_reg} < qualify_reg);
+  assign level_fail = acf_reg[AcfW-1] || (acf_reg[AcfW-1:0] == {AcfW{1'b0}});
+
+  // Pick operands by order and index
+  always @(*) begin
+    coef_index   = {CoefW{1'b0}};
+    r_lag        = {NormW{1'b0}};
+    r_order      = {NormW{1'b0}};
+    base_lag     = {CoefW{1'b0}};
+    base_product = {CoefW{1'b0}};
+    for (slot = 1; slot <= Order; slot = slot + 1) begin
+      if (index_reg == slot[IndexW-1:0]) begin
+        coef_index = coef_reg[(slot-1)*CoefW+:CoefW];
+      end
+      if ((order_reg - index_reg) == slot[IndexW-1:0]) begin
+        r_lag    = r_reg[slot*NormW+:NormW];
+        base_lag = base_reg[(slot-1)*CoefW+:CoefW];
+      end
+      if (order_reg == slot[OrderW-1:0]) begin
+        r_order = r_reg[slot*NormW+:NormW];
+      end
+      if (product_index_reg == slot[IndexW-1:0]) begin
+        base_product = base_reg[(slot-1)*CoefW+:CoefW];
+      end
+    end
+  end
+
+  // Advance the sequencer
+  assign pipe_idle = !issue_valid_reg && !product_valid_reg;
+  assign index_end = (index_reg + 1'b1) == order_reg;
+
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      StateIdle: begin
+        if (start) begin
+          state_next = StateCheck;
+        end
+      end
+      StateCheck: begin
+        state_next = (qualify_fail || level_fail) ? StateDone : StateNormalize;
+      end
+      StateNormalize: begin
+        if (index_reg == IndexLast) begin
+          state_next = StateCorrect;
+        end
+      end
+      StateCorrect: begin
+        state_next = StateOrder;
+      end
+      StateOrder: begin
+        state_next = (order_reg == OrderFirst) ? StateAcc : StateDot;
+      end
+      StateDot: begin
+        if (index_end) begin
+          state_next = StateDotDrain;
+        end
+      end
+      StateDotDrain: begin
+        if (pipe_idle) begin
+          state_next = StateAcc;
+        end
+      end
+      StateAcc: begin
+        state_next = StateRecipWait;
+      end
+      StateRecipWait: begin
+        if (have_reg) begin
+          state_next = StateQuotHigh;
+        end
+      end
+      StateQuotHigh: begin
+        state_next = StateQuotDrain;
+      end
+      StateQuotDrain: begin
+        if (pipe_idle) begin
+          state_next = StateShift;
+        end
+      end
+      StateShift: begin
+        state_next = StateGuard;
+      end
+      StateGuard: begin
+        state_next = guard_ok ? StateSquare : StateDone;
+      end
+      StateSquare: begin
+        state_next = (order_reg == OrderFirst) ? StateEnergy : StateUpdate;
+      end
+      StateUpdate: begin
+        if (index_end) begin
+          state_next = StateEnergy;
+        end
+      end
+      StateEnergy: begin
+        if (pipe_idle) begin
+          state_next = StateRho;
+        end
+      end
+      StateRho: begin
+        state_next = StateEnergyDrain;
+      end
+      StateEnergyDrain: begin
+        if (pipe_idle) begin
+          state_next = (order_reg == OrderLast) ? StateTriple : StateOrder;
+        end
+      end
+      StateTriple: begin
+        state_next = StateGainLow;
+      end
+      StateGainLow: begin
+        state_next = StateGainHigh;
+      end
+      StateGainHigh: begin
+        state_next = StateGainDrain;
+      end
+      StateGainDrain: begin
+        if (pipe_idle) begin
+          state_next = StateRoot;
+        end
+      end
+      StateRoot: begin
+        if (root_count_reg == RootLast) begin
+          state_next = StateDone;
+        end
+      end
+      default: begin
+        state_next = StateIdle;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= StateIdle;
+    end else begin
+      state_reg <= state_next;
+    end
+  end
+
+  // Count orders, lags and root bits
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_reg      <= OrderFirst;
+      index_reg      <= {IndexW{1'b0}};
+      root_count_reg <= {RootCountW{1'b0}};
+    end else begin
+      case (state_reg)
+        StateCheck: begin
+          index_reg <= {IndexW{1'b0}};
+        end
+        StateNormalize, StateDot, StateUpdate: begin
+          index_reg <= index_reg + 1'b1;
+        end
+        StateCorrect: begin
+          order_reg <= OrderFirst;
+        end
+        StateOrder, StateSquare: begin
+          index_reg <= IndexFirst;
+        end
+        StateEnergyDrain: begin
+          if (pipe_idle && (order_reg != OrderLast)) begin
+            order_reg <= order_reg + 1'b1;
+          end
+        end
+        StateGainDrain: begin
+          root_count_reg <= {RootCountW{1'b0}};
+        end
+        StateRoot: begin
+          root_count_reg <= root_count_reg + 1'b1;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Record the outcome on entry to the done state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ok_reg <= 1'b0;
+    end else if ((state_reg != StateDone) && (state_next == StateDone)) begin
+      ok_reg <= (state_reg == StateRoot);
+    end
+  end
+
+  // Latch the block
+  always @(posedge clk) begin
+    if ((state_reg == StateIdle) && start) begin
+      channel_reg <= start_channel;
+      acf_reg     <= start_acf;
+      count_reg   <= start_count;
+      qualify_reg <= start_min_qualify;
+      bg_reg      <= start_bg;
+    end else if (state_reg == StateNormalize) begin
+      acf_reg <= {{AcfW{1'b0}}, acf_reg[Lags*AcfW-1:AcfW]};
+    end
+  end
+
+  // Normalize one lag per cycle
+  // R[i] << 22 >>> lead equals the right shift by lead - 22 for a large R[0]
+  // and the exact left shift by 22 - lead for a small one.
+  assign aligned = $signed({acf_reg[AcfW-1:0], {NormTop{1'b0}}}) >>> lead_reg;
+  assign r_first = r_reg[NormW-1:0];
+  assign r_first_corrected = r_first + (r_first >> CorrectShift);
+
+  always @(posedge clk) begin
+    if (state_reg == StateCheck) begin
+      lead_reg <= lead_index(acf_reg[AcfW-1:0]);
+    end
+    if (state_reg == StateNormalize) begin
+      r_reg <= {aligned[NormW-1:0], r_reg[Lags*NormW-1:NormW]};
+    end else if (state_reg == StateCorrect) begin
+      r_reg[NormW-1:0] <= r_first_corrected;
+    end
+  end
+
+  // Request one reciprocal per order
+  // A request is raised only after the previous result has arrived, so at
+  // most one is outstanding and E holds still until it is taken.
+  assign recip_take = req_reg && lp_recip_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_reg     <= 1'b0;
+      waiting_reg <= 1'b0;
+      have_reg    <= 1'b0;
+    end else begin
+      if (state_reg == StateOrder) begin
+        req_reg <= 1'b1;
+      end else if (recip_take) begin
+        req_reg <= 1'b0;
+      end
+
+      if (recip_take) begin
+        waiting_reg <= 1'b1;
+      end else if (lp_recip_valid) begin
+        waiting_reg <= 1'b0;
+      end
+
+      if (state_reg == StateOrder) begin
+        have_reg <= 1'b0;
+      end else if (waiting_reg && lp_recip_valid) begin
+        have_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (waiting_reg && lp_recip_valid) begin
+      mant_reg <= lp_recip_mant;
+      exp_reg  <= lp_recip_exp;
+    end
+  end
+
+  // Select multiplier operands
+  always @(*) begin
+    issue_next = 1'b0;
+    kind_next  = KindDot;
+    mul_a_next = {MulW{1'b0}};
+    mul_b_next = {MulW{1'b0}};
+    case (state_reg)
+      StateDot: begin
+        issue_next = 1'b1;
+        kind_next  = KindDot;
+        mul_a_next = coef_operand(coef_index);
+        mul_b_next = r_lag;
+      end
+      StateRecipWait: begin
+        issue_next = have_reg;
+        kind_next  = KindQuotLow;
+        mul_a_next = {{(MulW - HalfW) {1'b0}}, acc_reg[HalfW-1:0]};
+        mul_b_next = {{(MulW - MantW) {1'b0}}, mant_reg};
+      end
+      StateQuotHigh: begin
+        issue_next = 1'b1;
+        kind_next  = KindQuotHigh;
+        mul_a_next = {{(MulW - HalfW) {acc_reg[AccW-1]}}, acc_reg[AccW-1:HalfW]};
+        mul_b_next = {{(MulW - MantW) {1'b0}}, mant_reg};
+      end
+      StateSquare: begin
+        issue_next = 1'b1;
+        kind_next  = KindSquare;
+        mul_a_next = {{(MulW - ReflW) {refl_reg[ReflW-1]}}, refl_reg};
+        mul_b_next = {{(MulW - ReflW) {refl_reg[ReflW-1]}}, refl_reg};
+      end
+      StateUpdate: begin
+        issue_next = 1'b1;
+        kind_next  = KindUpdate;
+        mul_a_next = {{(MulW - ReflW) {refl_reg[ReflW-1]}}, refl_reg};
+        mul_b_next = coef_operand(base_lag);
+      end
+      StateEnergy: begin
+        issue_next = pipe_idle;
+        kind_next  = KindEnergy;
+        mul_a_next = {{(MulW - EnergyW) {1'b0}}, energy_reg};
+        mul_b_next = {{(MulW - FactorW) {1'b0}}, factor_reg};
+      end
+      StateRho: begin
+        issue_next = 1'b1;
+        kind_next  = KindRho;
+        mul_a_next = {{(MulW - RhoW) {1'b0}}, rho_reg};
+        mul_b_next = {{(MulW - FactorW) {1'b0}}, factor_reg};
+      end
+      StateGainLow: begin
+        issue_next = 1'b1;
+        kind_next  = KindGainLow;
+        mul_a_next = {{(MulW - BgSplit) {1'b0}}, bg_reg[BgSplit-1:0]};
+        mul_b_next = {{(MulW - TripleW) {1'b0}}, triple_reg};
+      end
+      StateGainHigh: begin
+        issue_next = 1'b1;
+        kind_next  = KindGainHigh;
+        mul_a_next = {{(MulW - BgHighW) {1'b0}}, bg_reg[BgW-1:BgSplit]};
+        mul_b_next = {{(MulW - TripleW) {1'b0}}, triple_reg};
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Multiply
+  always @(posedge clk) begin
+    mul_a_reg   <= mul_a_next;
+    mul_b_reg   <= mul_b_next;
+    product_reg <= mul_a_reg * mul_b_reg;
+  end
+
+  // Carry each product's kind and index
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid_reg   <= 1'b0;
+      issue_kind_reg    <= KindDot;
+      issue_index_reg   <= {IndexW{1'b0}};
+      product_valid_reg <= 1'b0;
+      product_kind_reg  <= KindDot;
+      product_index_reg <= {IndexW{1'b0}};
+    end else begin
+      issue_valid_reg   <= issue_next;
+      issue_kind_reg    <= kind_next;
+      issue_index_reg   <= index_reg;
+      product_valid_reg <= issue_valid_reg;
+      product_kind_reg  <= issue_kind_reg;
+      product_index_reg <= issue_index_reg;
+    end
+  end
+
+  assign take_dot = product_valid_reg && (product_kind_reg == KindDot);
+  assign take_quot_low = product_valid_reg && (product_kind_reg == KindQuotLow);
+  assign take_quot_high = product_valid_reg && (product_kind_reg == KindQuotHigh);
+  assign take_square = product_valid_reg && (product_kind_reg == KindSquare);
+  assign take_update = product_valid_reg && (product_kind_reg == KindUpdate);
+  assign take_energy = product_valid_reg && (product_kind_reg == KindEnergy);
+  assign take_rho = product_valid_reg && (product_kind_reg == KindRho);
+  assign take_gain_low = product_valid_reg && (product_kind_reg == KindGainLow);
+  assign take_gain_high = product_valid_reg && (product_kind_reg == KindGainHigh);
+
+  // Form acc from the inner product
+  // The rounding bit 2^14 sits below r[m] << 15, so it is placed by
+  // concatenation and the whole step is one add.
+  assign acc_full = sum_reg + {{(SumW - NormW - FracBits) {r_order[NormW-1]}}, r_order, 1'b1,
+                               {(FracBits - 1) {1'b0}}};
+
+  always @(posedge clk) begin
+    if (state_reg == StateOrder) begin
+      sum_reg <= {SumW{1'b0}};
+    end else if (take_dot) begin
+      sum_reg <= sum_reg + product_reg[SumW-1:0];
+    end
+    if (state_reg == StateAcc) begin
+      acc_reg <= acc_full[FracBits+:AccW];
+    end
+  end
+
+  // Divide by E and guard the reflection coefficient
+  assign quot_shift = exp_reg + 1'b1;
+  assign guard_ok = ((scaled_reg[QuotW-1:ReflW-1] == {(QuotW - ReflW + 1) {1'b0}}) ||
+                     (scaled_reg[QuotW-1:ReflW-1] == {(QuotW - ReflW + 1) {1'b1}})) &&
+      (scaled_reg[ReflW-1:0] != ReflMin);
+
+  always @(posedge clk) begin
+    if (take_quot_low) begin
+      quot_reg <= {{(QuotW - 2 * HalfW) {1'b0}}, product_reg[2*HalfW-1:0]} + (QuotOne << exp_reg);
+    end else if (take_quot_high) begin
+      quot_reg <= quot_reg + {product_reg[2*HalfW-1:0], {HalfW{1'b0}}};
+    end
+    if (state_reg == StateShift) begin
+      scaled_reg <= quot_reg >>> quot_shift;
+    end
+    if (state_reg == StateGuard) begin
+      refl_reg <= ~scaled_reg[ReflW-1:0] + 1'b1;
+    end
+  end
+
+  // Update the predictor from the values before the step
+  assign update_sum = {{(UpdateW - UpdateProdW) {product_reg[UpdateProdW-1]}},
+                       product_reg[UpdateProdW-1:0]} +
+      {{(UpdateW - CoefW - FracBits) {base_product[CoefW-1]}}, base_product, 1'b1,
+       {(FracBits - 1) {1'b0}}};
+  assign update_value = update_sum[UpdateW-1:FracBits];
+  assign update_sat = (update_value[UpdateOutW-1:CoefW-1] == {(UpdateOutW - CoefW + 1) {1'b0}}) ||
+      (update_value[UpdateOutW-1:CoefW-1] == {(UpdateOutW - CoefW + 1) {1'b1}}) ?
+      update_value[CoefW-1:0] : {update_value[UpdateOutW-1], {(CoefW - 1) {!update_value[UpdateOutW-1]}}};
+
+  always @(posedge clk) begin
+    if (state_reg == StateSquare) begin
+      base_reg <= coef_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (coef_slot = 1; coef_slot <= Order; coef_slot = coef_slot + 1) begin
+      if (state_reg == StateCorrect) begin
+        coef_reg[(coef_slot-1)*CoefW+:CoefW] <= {CoefW{1'b0}};
+      end else if ((state_reg == StateSquare) && (order_reg == coef_slot[OrderW-1:0])) begin
+        coef_reg[(coef_slot-1)*CoefW+:CoefW] <= {{(CoefW - ReflW) {refl_reg[ReflW-1]}}, refl_reg};
+      end else if (take_update && (product_index_reg == coef_slot[IndexW-1:0])) begin
+        coef_reg[(coef_slot-1)*CoefW+:CoefW] <= update_sat;
+      end
+    end
+  end
+
+  // Scale E and rho by f
+  assign square_left = {1'b1, {SquareW{1'b0}}} - {1'b0, product_reg[SquareW-1:0]};
+
+  always @(posedge clk) begin
+    if (take_square) begin
+      factor_reg <= square_left[SquareW:FactorShift];
+    end
+    if (state_reg == StateCorrect) begin
+      energy_reg <= r_first_corrected[EnergyW-1:0];
+    end else if (take_energy) begin
+      energy_reg <= product_reg[ScaleShift+:EnergyW];
+    end
+    if (state_reg == StateCorrect) begin
+      rho_reg <= RhoOne;
+    end else if (take_rho) begin
+      rho_reg <= product_reg[ScaleShift+:RhoW];
+    end
+  end
+
+  // Form (3 * bg * rho) >> 18 from two partial products
+  // The high part of bg is weighted by 2^24, so its product lands exactly 6
+  // bits up and the low part alone carries the shifted-out bits.
+  always @(posedge clk) begin
+    if (state_reg == StateTriple) begin
+      triple_reg <= {1'b0, rho_reg} + {rho_reg, 1'b0};
+    end
+  end
+
+  // Take the square root one bit per cycle
+  assign root_shift = {rem_reg, radicand_reg[RadW-1:RadW-2]};
+  assign root_trial = {1'b0, root_reg, 2'b01};
+  assign root_fits  = root_shift >= root_trial;
+  assign root_rest  = root_fits ? (root_shift - root_trial) : root_shift;
+
+  always @(posedge clk) begin
+    if (take_gain_low) begin
+      radicand_reg <= {{(RadW - GainLowW) {1'b0}}, product_reg[GainShift+:GainLowW]};
+    end else if (take_gain_high) begin
+      radicand_reg <= radicand_reg + {{(RadW - GainHighW - GainHighShift) {1'b0}},
+                                      product_reg[GainHighW-1:0], {GainHighShift{1'b0}}};
+    end else if (state_reg == StateRoot) begin
+      radicand_reg <= {radicand_reg[RadW-3:0], 2'b00};
+    end
+    if (state_reg == StateGainDrain) begin
+      root_reg <= {GainW{1'b0}};
+      rem_reg  <= {RemW{1'b0}};
+    end else if (state_reg == StateRoot) begin
+      root_reg <= {root_reg[GainW-2:0], root_fits};
+      rem_reg  <= root_rest[RemW-1:0];
+    end
+  end
+
+  assign busy = (state_reg != StateIdle);
+  assign done = (state_reg == StateDone);
+  assign done_channel = channel_reg;
+  assign done_ok = ok_reg;
+  assign done_coef = coef_reg;
+  assign done_gain = root_reg;
+  assign lp_recip_req = req_reg;
+  assign lp_recip_in = {{(RecipW - EnergyW) {1'b0}}, energy_reg};
+
+endmodule
