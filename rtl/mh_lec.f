@@ -17,6 +17,7 @@ rtl/mh_frame_out.v
 rtl/mh_frame.v
 rtl/mh_tone_path.v
 rtl/mh_tone.v
+rtl/mh_nlp_refit.v
 rtl/mh_nlp_path.v
 rtl/mh_nlp.v
 rtl/mh_regs_chan.v

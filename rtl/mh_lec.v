@@ -184,7 +184,20 @@ module mh_lec #(
   wire [        `MH_CH_W-1:0] tone_stat_channel;
   wire [`MH_TONE_STATE_W-1:0] tone_stat_tone;
 
-  // Low-priority reciprocal port, reserved for the comfort-noise refit
+  // Nonlinear processor
+  wire                        nlp_idle;
+  wire                        nlp_busy;
+  wire                        sout_wr_valid;
+  wire [        `MH_CH_W-1:0] sout_wr_channel;
+  wire                        sout_wr_subframe;
+  wire [    `MH_SAMPLE_W-1:0] sout_wr_data;
+  wire                        nlp_stat_valid;
+  wire [        `MH_CH_W-1:0] nlp_stat_channel;
+  wire [ `MH_NLP_STATE_W-1:0] nlp_stat_state;
+
+  // Low-priority reciprocal port of the comfort-noise refit
+  wire                        lp_recip_req;
+  wire [  `MH_RECIP_IN_W-1:0] lp_recip_in;
   wire                        lp_recip_ready;
   wire                        lp_recip_valid;
   wire [`MH_RECIP_MANT_W-1:0] lp_recip_mant;
@@ -227,11 +240,11 @@ module mh_lec #(
       .step_done(step_done),
       .step_done_channel(step_done_channel),
       .rec_taken(rec_taken),
-      .sout_wr_valid(rec_taken),
-      .sout_wr_channel(rec_channel),
-      .sout_wr_subframe(rec_subframe),
-      .sout_wr_data(rec_sout),
-      .nlp_busy(1'b0),
+      .sout_wr_valid(sout_wr_valid),
+      .sout_wr_channel(sout_wr_channel),
+      .sout_wr_subframe(sout_wr_subframe),
+      .sout_wr_data(sout_wr_data),
+      .nlp_busy(nlp_busy),
       .frame_accept(frame_accept),
       .frame_reject(frame_reject),
       .frame_load_valid(frame_load_valid),
@@ -367,7 +380,7 @@ module mh_lec #(
       .rec_disable(rec_disable),
       .dtd_idle(dtd_idle),
       .tone_idle(tone_idle),
-      .nlp_idle(1'b1),
+      .nlp_idle(nlp_idle),
       .dtd_done(dtd_done),
       .tone_done(tone_done),
       .dtd_freeze(dtd_freeze),
@@ -377,8 +390,8 @@ module mh_lec #(
       .tone_disable(tone_disable),
       .norm_far_valid(norm_far_valid),
       .norm_far_active(norm_far_active),
-      .lp_recip_req(1'b0),
-      .lp_recip_in({`MH_RECIP_IN_W{1'b0}}),
+      .lp_recip_req(lp_recip_req),
+      .lp_recip_in(lp_recip_in),
       .lp_recip_ready(lp_recip_ready),
       .lp_recip_valid(lp_recip_valid),
       .lp_recip_mant(lp_recip_mant),
@@ -456,6 +469,52 @@ module mh_lec #(
       .tone_stat_tone(tone_stat_tone)
   );
 
+  mh_nlp #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .MAX_TAPS(MAX_TAPS)
+  ) u_nlp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chan_restart(chan_restart),
+      .frame_accept(frame_accept),
+      .rec_taken(rec_taken),
+      .rec_channel(rec_channel),
+      .rec_subframe(rec_subframe),
+      .rec_wideband(rec_wideband),
+      .rec_sin(rec_sin),
+      .rec_e(rec_e),
+      .rec_missing(rec_missing),
+      .rec_disable(rec_disable),
+      .nlp_idle(nlp_idle),
+      .nlp_busy(nlp_busy),
+      .norm_far_valid(norm_far_valid),
+      .norm_far_active(norm_far_active),
+      .dtd_stat_valid(dtd_stat_valid),
+      .dtd_stat_channel(dtd_stat_channel),
+      .dtd_stat_erle(dtd_stat_erle),
+      .dtd_freeze(dtd_freeze),
+      .tone_done(tone_done),
+      .tone_nlp_off(tone_nlp_off),
+      .cfg_nlp_enable(cfg_nlp_enable),
+      .cfg_nlp_gate(cfg_nlp_gate),
+      .cfg_nlp_ramp(cfg_nlp_ramp),
+      .cfg_nlp_background(cfg_nlp_background),
+      .cfg_nlp_cng(cfg_nlp_cng),
+      .lp_recip_req(lp_recip_req),
+      .lp_recip_in(lp_recip_in),
+      .lp_recip_ready(lp_recip_ready),
+      .lp_recip_valid(lp_recip_valid),
+      .lp_recip_mant(lp_recip_mant),
+      .lp_recip_exp(lp_recip_exp),
+      .sout_wr_valid(sout_wr_valid),
+      .sout_wr_channel(sout_wr_channel),
+      .sout_wr_subframe(sout_wr_subframe),
+      .sout_wr_data(sout_wr_data),
+      .nlp_stat_valid(nlp_stat_valid),
+      .nlp_stat_channel(nlp_stat_channel),
+      .nlp_stat_state(nlp_stat_state)
+  );
+
   mh_regs #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .MAX_TAPS(MAX_TAPS)
@@ -506,9 +565,9 @@ module mh_lec #(
       .tone_stat_valid(tone_stat_valid),
       .tone_stat_channel(tone_stat_channel),
       .tone_stat_tone(tone_stat_tone),
-      .nlp_stat_valid(1'b0),
-      .nlp_stat_channel({`MH_CH_W{1'b0}}),
-      .nlp_stat_state({`MH_NLP_STATE_W{1'b0}}),
+      .nlp_stat_valid(nlp_stat_valid),
+      .nlp_stat_channel(nlp_stat_channel),
+      .nlp_stat_state(nlp_stat_state),
       .cfg_enable(cfg_enable),
       .cfg_wideband(cfg_wideband),
       .cfg_freeze(cfg_freeze),

@@ -7,14 +7,9 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/mh_norm.v" -match "*'cfg_epc_boost'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/mh_dtd.v" -match "*'cfg_epc_boost'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/mh_dtd.v" -match "*'cfg_dtd_ncc'*"
 
-// The NLP configuration and the tone disabler's NLP switch have no reader until
-// the nonlinear processor is instantiated
-lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'cfg_nlp_*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'tone_nlp_off'*"
-
-// The low-priority reciprocal port serves the comfort-noise refit, which this release
-// does not contain, so its results have no reader yet
-lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'lp_recip_*"
+// mh_nlp forms Sout from e(n), d(n) and the disable flag, so the record's own Sout
+// field, which the filter's unit testbench checks, has no reader at the top level
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'rec_sout'*"
 
 // The synthesis body pads the address and data to the macro's 11-bit address and
 // 39-bit word, so the padding bits are never read
