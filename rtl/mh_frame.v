@@ -166,7 +166,7 @@ module mh_frame #(
   // Wait for the last step scalars too, so no statistics update meets the snapshot
   assign finishing  = busy_reg && queue_empty && all_ready && sout_pending_next == {PendingW{1'b0}};
 
-  // Hold the frame open while a comfort-noise refit runs
+  // Hold the frame open while the processor is busy
   //
   // nlp_busy is used in the cycle it is seen, so that the first idle cycle is
   // the first one with nlp_busy low. Once the frame is idle it is ignored until
