@@ -276,7 +276,7 @@ module mh_formal_top #(
     end
   endgenerate
 
-  // Start a refit only with a record and bound its length
+  // Raise nlp_busy only with a record and bound its run
   generate
     if (BUSY_WAIT > 0) begin : g_busy_wait
       reg busy_last_reg;
