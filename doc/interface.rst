@@ -1258,8 +1258,9 @@ to its Sout. Counted from the cycle of ``rec_taken``, with ``f``, ``t_d`` and
      - Cycle
    * - ``nlp_idle`` low
      - 1
-   * - ``nlp_busy`` high, for a record that closes a block
-     - 1, until the cycle in which the refit finishes
+   * - ``nlp_busy`` high
+     - 1, until 11 cycles after ``sout_wr_valid`` or, for a record that closes
+       a block, until the cycle in which the refit finishes, whichever is later
    * - Refit request of a closed block
      - 10
    * - ``sout_wr_valid`` and ``nlp_stat_valid``
@@ -1267,11 +1268,10 @@ to its Sout. Counted from the cycle of ``rec_taken``, with ``f``, ``t_d`` and
    * - ``nlp_idle`` high again
      - 12 cycles after ``sout_wr_valid``
 
-Every closing record starts a refit, so ``nlp_busy`` also rises for a block
-with too few qualifying samples. A successful refit is held until the next
-accepted strobe. From the cycle after that strobe ``nlp_idle`` stays low until
-the fit is stored in the channel's context, which takes 3 cycles once the
-record in progress, if any, has finished. A restart of the channel before then
+Every closing record starts a refit, also for a block with too few qualifying
+samples. A refit that installs a fit is held until the next accepted strobe,
+and ``nlp_idle`` is low in the 4 cycles after that strobe while the fit is
+stored in the channel's context. A restart of the channel in that time
 discards the fit.
 
 Performance

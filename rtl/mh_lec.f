@@ -12,6 +12,7 @@ rtl/mh_frame_in.v
 rtl/mh_frame_seq.v
 rtl/mh_frame_out.v
 rtl/mh_frame.v
+rtl/mh_nlp_refit.v
 rtl/mh_nlp_path.v
 rtl/mh_nlp.v
 rtl/mh_regs_chan.v

@@ -424,7 +424,7 @@ module mh_nlp #(
     end
   end
 
-  assign nlp_busy = close_reg || refit_busy;
+  assign nlp_busy = in_record || (state_reg == StWrite) || refit_busy;
   assign nlp_idle = rst_n && (state_reg == StIdle) && !(hold_valid_reg && hold_armed_reg);
 
   // Address the context RAM
@@ -507,6 +507,7 @@ module mh_nlp #(
       .rec_disable(disable_reg),
       .rec_wideband(wideband_reg),
       .rec_fresh(fresh_rec_reg),
+      .rec_fit(fit_rec_reg),
       .far(far_reg),
       .double_talk(dt_reg),
       .erle(erle_reg),

@@ -27,6 +27,7 @@ module mh_nlp_path #(
     input wire                    rec_disable,
     input wire                    rec_wideband,
     input wire                    rec_fresh,
+    input wire                    rec_fit,
     input wire                    far,
     input wire                    double_talk,
     input wire [            31:0] erle,
@@ -81,6 +82,7 @@ module mh_nlp_path #(
   localparam [LfsrW-1:0] LfsrTaps = 32'h8020_0003;
   localparam integer LfsrSteps = 16;
   localparam [FeedW-1:0] FeedHalf = 40'd16384;
+  localparam [ProdW-1:0] ExcitationHalf = 38'd65536;
   localparam [15:0] MixHalf = 16'h8000;
   localparam signed [NoiseSumW-1:0] SampleMax = 32767;
   localparam signed [NoiseSumW-1:0] SampleMin = -32768;
@@ -188,9 +190,11 @@ module mh_nlp_path #(
   wire signed [SampleW-1:0] d_value = rec_d;
   wire [QuietW-1:0] taps = rec_wideband ? TapsWide : TapsNarrow;
   wire [15:0] threshold = cfg_nlp_gate[15:0];
-  wire [15:0] fade = cfg_nlp_gate[31:16];
-  wire [15:0] attack = cfg_nlp_ramp[15:0];
-  wire [15:0] release_step = cfg_nlp_ramp[31:16];
+
+  // A zero step is taken as a whole step, which switches in one sample
+  wire [WeightW-1:0] fade = (cfg_nlp_gate[31:16] == 16'd0) ? WeightOne : {1'b0, cfg_nlp_gate[31:16]};
+  wire [WeightW-1:0] attack = (cfg_nlp_ramp[15:0] == 16'd0) ? WeightOne : {1'b0, cfg_nlp_ramp[15:0]};
+  wire [WeightW-1:0] release_step = (cfg_nlp_ramp[31:16] == 16'd0) ? WeightOne : {1'b0, cfg_nlp_ramp[31:16]};
 
   // Decisions and sums
   wire signed [ThresholdW-1:0] loss = $signed(
@@ -198,15 +202,16 @@ module mh_nlp_path #(
   ) + $signed(
       {erle[15], erle[15:0]}
   );
-  wire gate_now = on_reg && far && !double_talk && loss_ok_reg;
+  wire gate_now = on_reg && rec_fit && far && !double_talk && loss_ok_reg;
   wire [WeightW-1:0] v_start = rec_fresh ? (rec_disable ? {WeightW{1'b0}} : WeightOne) : v_reg;
-  wire [WeightW:0] v_up = {1'b0, v_start} + {2'b00, fade};
-  wire [WeightW:0] w_up = {1'b0, w_reg} + {2'b00, release_step};
+  wire [WeightW:0] v_up = {1'b0, v_start} + {1'b0, fade};
+  wire [WeightW:0] w_up = {1'b0, w_reg} + {1'b0, release_step};
 
   // Drop the rounding remainders. Both mixes are convex, so the bits above
   // the sample only repeat its sign.
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [FeedW-1:0] feed_rounded = feed_reg + FeedHalf;
+  wire signed [ProdW-1:0] excitation_rounded = prod_reg + ExcitationHalf;
   wire signed [ProdW-1:0] res_sum = prod_reg + $signed(
       {{(ProdW - MixW) {d_value[SampleW-1]}}, d_value, MixHalf}
   );
@@ -339,12 +344,12 @@ module mh_nlp_path #(
     // each update is one step clamped at its target.
     if (mix_valid && (step == MixWeights)) begin
       if (rec_disable) begin
-        v_reg <= (v_start > {1'b0, fade}) ? v_start - {1'b0, fade} : {WeightW{1'b0}};
+        v_reg <= (v_start > fade) ? v_start - fade : {WeightW{1'b0}};
       end else begin
         v_reg <= (v_up > {1'b0, WeightOne}) ? WeightOne : v_up[WeightW-1:0];
       end
       if (gate_now) begin
-        w_reg <= (w_reg > {1'b0, attack}) ? w_reg - {1'b0, attack} : {WeightW{1'b0}};
+        w_reg <= (w_reg > attack) ? w_reg - attack : {WeightW{1'b0}};
       end else begin
         w_reg <= (w_up > {1'b0, WeightOne}) ? WeightOne : w_up[WeightW-1:0];
       end
@@ -410,7 +415,7 @@ module mh_nlp_path #(
         CalcQualify: begin
           q_reg <= fq_reg && (!seen_reg[SeenW-1] || ({1'b0, ps_reg} <= {bg_reg, 1'b0}));
           diff_reg <= $signed({1'b0, ps_reg}) - $signed({1'b0, bg_reg});
-          excitation_reg <= prod_reg[ExcW+16:17];
+          excitation_reg <= excitation_rounded[ExcW+16:17];
         end
         CalcFeedFirst: begin
           shifted_reg <= diff_reg >>> cfg_smooth;

@@ -123,7 +123,7 @@ module mh_nlp_sva #(
       refit_open_reg <= 1'b1;
       refit_age_reg  <= 1;
     end else if (refit_open_reg) begin
-      if (!nlp_busy) begin
+      if (refit_done) begin
         refit_open_reg <= 1'b0;
       end else if (refit_age_reg != RefitAgeMax) begin
         refit_age_reg <= refit_age_reg + 1'b1;
@@ -181,11 +181,21 @@ module mh_nlp_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (rec_taken && close_now) |-> !nlp_busy);
 
   a_refit_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (refit_open_reg && nlp_busy) |-> (refit_age_reg <= RefitLimit));
+  assert property (@(posedge clk) disable iff (!rst_n) refit_open_reg |-> (refit_age_reg <= RefitLimit));
 
-  a_busy_only_for_refit :
-  assert property (@(posedge clk) disable iff (!rst_n) nlp_busy |-> (refit_open_reg || (rec_taken && close_now)));
+  // Busy over every record and every refit
+  a_busy_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_taken |=> nlp_busy);
+
+  a_busy_in_record :
+  assert property (@(posedge clk) disable iff (!rst_n) (open_reg && record_busy) |-> nlp_busy);
+
+  a_busy_in_refit :
+  assert property (@(posedge clk) disable iff (!rst_n) refit_open_reg |-> nlp_busy);
+
+  a_busy_only_for_work :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nlp_busy |-> ((open_reg && record_busy) || refit_open_reg));
 
   a_done_channel :
   assert property (@(posedge clk) disable iff (!rst_n) refit_done |-> (refit_done_channel == refit_channel));
