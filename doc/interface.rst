@@ -1239,6 +1239,42 @@ started are finished. ``nlp_busy`` is one of the conditions of the engine's
 idle state, so every record and every refit ends within the frame in which it
 starts, and a restart never meets the processor's unfinished work.
 
+Frame 0 is the frame that the first accepted strobe after reset starts, so the
+block of channel c first closes at its first record after accepted strobe
+c + 1.
+
+The processor takes a record only while ``nlp_idle`` is high. From the cycle of
+``rec_taken`` on it takes the first ``norm_far_valid``, ``dtd_stat_valid`` and
+``tone_done`` pulse of the record, in any order. It reads ``dtd_freeze`` at the
+bit of ``dtd_stat_channel`` in the cycle of ``dtd_stat_valid``, and
+``tone_nlp_off`` at the bit of the record's channel in the cycle of
+``tone_done``. The configuration is read while the record is in progress, up
+to its Sout. Counted from the cycle of ``rec_taken``, with ``f``, ``t_d`` and
+``t_t`` the cycles of the three pulses, the ports show:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - ``nlp_idle`` low
+     - 1
+   * - ``nlp_busy`` high
+     - 1, until 11 cycles after ``sout_wr_valid`` or, for a record that closes
+       a block, until the cycle in which the refit finishes, whichever is later
+   * - Refit request of a closed block
+     - 10
+   * - ``sout_wr_valid`` and ``nlp_stat_valid``
+     - ``max(43, f + 27, t_d + 10, t_t + 10)``
+   * - ``nlp_idle`` high again
+     - 12 cycles after ``sout_wr_valid``
+
+Every closing record starts a refit, also for a block with too few qualifying
+samples. A refit that installs a fit is held until the next accepted strobe,
+and ``nlp_idle`` is low in the 4 cycles after that strobe while the fit is
+stored in the channel's context. A restart of the channel in that time
+discards the fit.
+
 Performance
 -----------
 
