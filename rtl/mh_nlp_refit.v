@@ -130,6 +130,7 @@ module mh_nlp_refit (
   localparam [StateW-1:0] StateGainDrain = 5'd21;
   localparam [StateW-1:0] StateRoot = 5'd22;
   localparam [StateW-1:0] StateDone = 5'd23;
+  localparam [StateW-1:0] StateFlat = 5'd24;
 
   integer                       slot;
   integer                       coef_slot;
@@ -142,7 +143,7 @@ module mh_nlp_refit (
   reg         [ RootCountW-1:0] root_count_reg;
   reg                           ok_reg;
   wire                          qualify_fail;
-  wire                          level_fail;
+  wire                          level_zero;
   wire                          guard_ok;
   wire                          pipe_idle;
   wire                          index_end;
@@ -258,7 +259,8 @@ module mh_nlp_refit (
   // Check the block
   assign qualify_fail = (count_reg == {CountW{1'b0}}) ||
       ({{(QualifyW - CountW) {1'b0}}, count_reg} < qualify_reg);
-  assign level_fail = acf_reg[AcfW-1] || (acf_reg[AcfW-1:0] == {AcfW{1'b0}});
+  // A sum of squares is never negative, so a negative R[0] is taken as zero.
+  assign level_zero = acf_reg[AcfW-1] || (acf_reg[AcfW-1:0] == {AcfW{1'b0}});
 
   // Pick operands by order and index
   always @(*) begin
@@ -297,7 +299,11 @@ module mh_nlp_refit (
         end
       end
       StateCheck: begin
-        state_next = (qualify_fail || level_fail) ? StateDone : StateNormalize;
+        if (qualify_fail) begin
+          state_next = StateDone;
+        end else begin
+          state_next = level_zero ? StateFlat : StateNormalize;
+        end
       end
       StateNormalize: begin
         if (index_reg == IndexLast) begin
@@ -340,7 +346,7 @@ module mh_nlp_refit (
         state_next = StateGuard;
       end
       StateGuard: begin
-        state_next = guard_ok ? StateSquare : StateDone;
+        state_next = guard_ok ? StateSquare : StateFlat;
       end
       StateSquare: begin
         state_next = (order_reg == OrderFirst) ? StateEnergy : StateUpdate;
@@ -362,6 +368,9 @@ module mh_nlp_refit (
         if (pipe_idle) begin
           state_next = (order_reg == OrderLast) ? StateTriple : StateOrder;
         end
+      end
+      StateFlat: begin
+        state_next = StateTriple;
       end
       StateTriple: begin
         state_next = StateGainLow;
@@ -668,7 +677,7 @@ module mh_nlp_refit (
 
   always @(posedge clk) begin
     for (coef_slot = 1; coef_slot <= Order; coef_slot = coef_slot + 1) begin
-      if (state_reg == StateCorrect) begin
+      if ((state_reg == StateCorrect) || (state_reg == StateFlat)) begin
         coef_reg[(coef_slot-1)*CoefW+:CoefW] <= {CoefW{1'b0}};
       end else if ((state_reg == StateSquare) && (order_reg == coef_slot[OrderW-1:0])) begin
         coef_reg[(coef_slot-1)*CoefW+:CoefW] <= {{(CoefW - ReflW) {refl_reg[ReflW-1]}}, refl_reg};
@@ -690,7 +699,7 @@ module mh_nlp_refit (
     end else if (take_energy) begin
       energy_reg <= product_reg[ScaleShift+:EnergyW];
     end
-    if (state_reg == StateCorrect) begin
+    if ((state_reg == StateCorrect) || (state_reg == StateFlat)) begin
       rho_reg <= RhoOne;
     end else if (take_rho) begin
       rho_reg <= product_reg[ScaleShift+:RhoW];

@@ -216,7 +216,7 @@ module mh_nlp_refit_tb;
     longint a[Order+1];
     longint previous[Order+1];
     longint energy, rho, sum, acc, mant, kq, factor, radicand;
-    int exponent;
+    int exponent, outcome;
 
     gain = 0;
     guard_order = 0;
@@ -224,20 +224,24 @@ module mh_nlp_refit_tb;
     foreach (kq_seen[m]) kq_seen[m] = 0;
     foreach (coef[i]) coef[i] = 0;
     if (count < ((min_qualify > 1) ? min_qualify : 1)) return OutcomeCount;
-    if (acf[0] <= 0) return OutcomeLevel;
-
-    // Normalize
-    lead = msb_index(acf[0]);
-    for (int i = 0; i < Lags; i++) begin
-      r[i] = (lead >= 22) ? (acf[i] >>> (lead - 22)) : (acf[i] <<< (22 - lead));
-    end
-    r[0] = r[0] + (r[0] >> 9);
-
-    // Levinson-Durbin
-    energy = r[0];
+    outcome = OutcomeFit;
     rho = 65536;
     foreach (a[i]) a[i] = 0;
-    for (int m = 1; m <= Order; m++) begin
+
+    // Normalize, with R[0] = 0 giving a flat filter
+    if (acf[0] <= 0) begin
+      outcome = OutcomeLevel;
+    end else begin
+      lead = msb_index(acf[0]);
+      for (int i = 0; i < Lags; i++) begin
+        r[i] = (lead >= 22) ? (acf[i] >>> (lead - 22)) : (acf[i] <<< (22 - lead));
+      end
+      r[0]   = r[0] + (r[0] >> 9);
+      energy = r[0];
+    end
+
+    // Levinson-Durbin
+    for (int m = 1; m <= Order && outcome == OutcomeFit; m++) begin
       sum = 0;
       for (int i = 1; i < m; i++) sum += a[i] * r[m-i];
       acc = r[m] + ((sum + (64'sd1 <<< 14)) >>> 15);
@@ -247,7 +251,8 @@ module mh_nlp_refit_tb;
       kq_seen[m] = kq;
       if (kq <= -32768 || kq >= 32768) begin
         guard_order = m;
-        return OutcomeGuard;
+        outcome = OutcomeGuard;
+        break;
       end
       previous = a;
       for (int i = 1; i < m; i++) begin
@@ -260,10 +265,14 @@ module mh_nlp_refit_tb;
     end
 
     // Excitation gain
+    if (outcome != OutcomeFit) begin
+      foreach (a[i]) a[i] = 0;
+      rho = 65536;
+    end
     radicand = (3 * bg * rho) >> 18;
     gain = isqrt_model(radicand);
     for (int i = 1; i <= Order; i++) coef[i-1] = a[i];
-    return OutcomeFit;
+    return outcome;
   endfunction
 
   // Float Levinson-Durbin on the same regularized autocorrelation
@@ -620,6 +629,7 @@ module mh_nlp_refit_tb;
     longint expected_coef [Order];
     longint expected_gain;
     int outcome, guard_order, lead, previous_done, expected_takes;
+    bit installs;
     longint latency;
     longint got;
     real float_coef[Order];
@@ -644,8 +654,9 @@ module mh_nlp_refit_tb;
     if (lead >= 0 && lead < 22) left_shifts++;
     if (lead == 22) exact_shifts++;
     if (lead > 22) right_shifts++;
-    if (outcome == OutcomeFit && expected_gain == 0) gain_zero++;
-    if (outcome == OutcomeFit && expected_gain >= (64'd1 << (GainW - 1))) gain_large++;
+    installs = (outcome != OutcomeCount);
+    if (installs && expected_gain == 0) gain_zero++;
+    if (installs && expected_gain >= (64'd1 << (GainW - 1))) gain_large++;
     expected_takes = (outcome == OutcomeFit) ? Order : (outcome == OutcomeGuard) ? guard_order : 0;
 
     if (gap > 0) begin
@@ -671,7 +682,7 @@ module mh_nlp_refit_tb;
     if (takes != expected_takes)
       fail($sformatf("%s: %0d reciprocal requests, expected %0d", block.label, takes, expected_takes
            ));
-    if (got_ok != (outcome == OutcomeFit)) begin
+    if (got_ok != installs) begin
       fail($sformatf(
            "%s: done_ok %0d, model outcome %0d (guard order %0d)",
            block.label,
@@ -679,7 +690,7 @@ module mh_nlp_refit_tb;
            outcome,
            guard_order
            ));
-    end else if (outcome == OutcomeFit) begin
+    end else if (installs) begin
       for (int i = 0; i < Order; i++) begin
         got = longint'($signed(got_coef[i*CoefW+:CoefW]));
         if (got != expected_coef[i]) begin
@@ -960,7 +971,7 @@ module mh_nlp_refit_tb;
 
     // Corners that the run must have reached
     repeat (20) @(posedge clk);
-    if (outcome_count[OutcomeFit] == 0) fail("no refit succeeded");
+    if (outcome_count[OutcomeFit] == 0) fail("no Levinson-Durbin fit accepted");
     if (outcome_count[OutcomeCount] == 0) fail("no block failed the count check");
     if (outcome_count[OutcomeLevel] == 0) fail("no block had R[0] = 0");
     if (guard_orders[1] + guard_orders[2] == 0 || guard_orders[3] + guard_orders[4] +
