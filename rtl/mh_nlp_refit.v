@@ -259,6 +259,7 @@ module mh_nlp_refit (
   // Check the block
   assign qualify_fail = (count_reg == {CountW{1'b0}}) ||
       ({{(QualifyW - CountW) {1'b0}}, count_reg} < qualify_reg);
+
   // A sum of squares is never negative, so a negative R[0] is taken as zero.
   assign level_zero = acf_reg[AcfW-1] || (acf_reg[AcfW-1:0] == {AcfW{1'b0}});
 
