@@ -143,6 +143,8 @@
 #define MH_LEC_DTD_NCC_SMOOTH_MASK        0x000F0000u
 #define MH_LEC_DTD_NCC_TRACK_SHIFT        20
 #define MH_LEC_DTD_NCC_TRACK_MASK         0x00F00000u
+#define MH_LEC_DTD_NCC_TRAINED_SHIFT      24
+#define MH_LEC_DTD_NCC_TRAINED_MASK       0xFF000000u
 
 /* EPC_DETECT */
 #define MH_LEC_EPC_DETECT_DROP_SHIFT      0
@@ -296,7 +298,7 @@
 #define MH_LEC_EPS_RESET                  0x00002000u
 #define MH_LEC_FAR_FLOOR_RESET            0x00002000u
 #define MH_LEC_DTD_GEIGEL_RESET           0x00C84000u
-#define MH_LEC_DTD_NCC_RESET              0x0096C000u
+#define MH_LEC_DTD_NCC_RESET              0x0696C000u
 #define MH_LEC_EPC_DETECT_RESET           0x01900600u
 #define MH_LEC_EPC_BOOST_RESET            0x06408000u
 #define MH_LEC_DIVERGE_RESET              0x0320FA00u

@@ -145,7 +145,7 @@
 
 // Detector, NLP and tone register reset values
 `define MH_RESET_DTD_GEIGEL 32'h00C8_4000
-`define MH_RESET_DTD_NCC 32'h0096_C000
+`define MH_RESET_DTD_NCC 32'h0696_C000
 `define MH_RESET_EPC_DETECT 32'h0190_0600
 `define MH_RESET_EPC_BOOST 32'h0640_8000
 `define MH_RESET_DIVERGE 32'h0320_FA00
@@ -164,7 +164,7 @@
 
 // Detector, NLP and tone register field masks
 `define MH_MASK_DTD_GEIGEL 32'hFFFF_FFFF
-`define MH_MASK_DTD_NCC 32'h00FF_FFFF
+`define MH_MASK_DTD_NCC 32'hFFFF_FFFF
 `define MH_MASK_EPC_DETECT 32'hFFFF_FFFF
 `define MH_MASK_EPC_BOOST 32'hFFFF_FFFF
 `define MH_MASK_DIVERGE 32'hFFFF_FFFF

@@ -60,6 +60,9 @@ module mh_dtd #(
   // Configuration fields
   localparam integer NccShiftLsb = 16;
   localparam integer NccTrackLsb = 20;
+  localparam integer NccTrainedLsb = 24;
+  localparam integer TrainedW = 8;
+  localparam integer DbFracW = 8;
   localparam integer HighLsb = 16;
 
   // Multiplier and NCC widths
@@ -198,6 +201,7 @@ module mh_dtd #(
   reg         [    FieldW-1:0] theta_reg;
   reg         [    FieldW-1:0] hangover_reg;
   reg         [    FieldW-1:0] ncc_t2_reg;
+  reg         [  TrainedW-1:0] trained_db_reg;
   reg         [    ShiftW-1:0] smooth_reg;
   reg         [    ShiftW-1:0] track_shift_reg;
   reg         [    FieldW-1:0] drop_reg;
@@ -281,6 +285,7 @@ module mh_dtd #(
   reg                          lost_reg;
   reg                          k_over_reg;
   reg                          ncc_reg;
+  reg                          trained_reg;
   wire        [    RightW-1:0] right_amount;
   wire        [  ProductW-1:0] lost_bits;
 
@@ -379,6 +384,7 @@ module mh_dtd #(
       ncc_t2_reg       <= cfg_dtd_ncc[FieldW-1:0];
       smooth_reg       <= cfg_dtd_ncc[NccShiftLsb+:ShiftW];
       track_shift_reg  <= cfg_dtd_ncc[NccTrackLsb+:ShiftW];
+      trained_db_reg   <= cfg_dtd_ncc[NccTrainedLsb+:TrainedW];
       drop_reg         <= cfg_epc_detect[FieldW-1:0];
       hold_reg         <= cfg_epc_detect[HighLsb+:FieldW];
       boost_time_reg   <= cfg_epc_boost[HighLsb+:FieldW];
@@ -665,13 +671,24 @@ module mh_dtd #(
     end
   end
 
+  // Compare the peak with TRAINED
+  // The peak still holds its value from before the record until StepTrack,
+  // which lets the comparison be registered ahead of the decision. TRAINED is
+  // unsigned and needs a bit above the peak's sign.
+  always @(posedge clk) begin
+    if (step_reg == StepCompare) begin
+      trained_reg <= ($signed({peak_reg[FieldW-1], peak_reg}) >=
+          $signed({1'b0, trained_db_reg, {DbFracW{1'b0}}}));
+    end
+  end
+
   // Decide double talk
   assign decide = (step_reg == StepDecide) && far_ready;
   assign hang_active = (hang_reg != {FieldW{1'b0}});
 
   always @(posedge clk) begin
     if (decide) begin
-      dt_reg    <= far_now && ((hit_reg && ncc_reg) || hang_active);
+      dt_reg    <= far_now && ((hit_reg && trained_reg && ncc_reg) || hang_active);
       track_reg <= !missing_reg && far_now && (mode_reg == `MH_MODE_ADAPT);
     end
     if (step_reg == StepTrack) begin
@@ -763,7 +780,7 @@ module mh_dtd #(
     if (decide && !missing_reg) begin
       if (!far_now) begin
         hang_reg <= {FieldW{1'b0}};
-      end else if (hit_reg && ncc_reg) begin
+      end else if (hit_reg && trained_reg && ncc_reg) begin
         hang_reg <= hangover_reg;
       end else if (hang_active) begin
         hang_reg <= hang_reg - 1'b1;

@@ -6,25 +6,28 @@ module mh_dtd_sva #(
     parameter integer NUM_CHANNELS = 32,
     parameter integer ADDR_W = 8
 ) (
-    input wire                clk,
-    input wire                rst_n,
-    input wire [        31:0] chan_restart,
-    input wire                rec_taken,
-    input wire [`MH_CH_W-1:0] rec_channel,
-    input wire                rec_missing,
-    input wire                dtd_idle,
-    input wire                dtd_done,
-    input wire [        31:0] dtd_freeze,
-    input wire [        31:0] dtd_boost,
-    input wire                dtd_clear_valid,
-    input wire [`MH_CH_W-1:0] dtd_clear_channel,
-    input wire                dtd_epc,
-    input wire                dtd_diverge,
-    input wire                dtd_stat_valid,
-    input wire [`MH_CH_W-1:0] dtd_stat_channel,
-    input wire                ram_en,
-    input wire                ram_we,
-    input wire [  ADDR_W-1:0] ram_addr
+    input wire                      clk,
+    input wire                      rst_n,
+    input wire [              31:0] chan_restart,
+    input wire                      rec_taken,
+    input wire [      `MH_CH_W-1:0] rec_channel,
+    input wire                      rec_missing,
+    input wire [    `MH_MODE_W-1:0] rec_mode,
+    input wire [              31:0] cfg_dtd_ncc,
+    input wire                      dtd_idle,
+    input wire                      dtd_done,
+    input wire [              31:0] dtd_freeze,
+    input wire [              31:0] dtd_boost,
+    input wire                      dtd_clear_valid,
+    input wire [      `MH_CH_W-1:0] dtd_clear_channel,
+    input wire                      dtd_epc,
+    input wire                      dtd_diverge,
+    input wire                      dtd_stat_valid,
+    input wire [      `MH_CH_W-1:0] dtd_stat_channel,
+    input wire [`MH_DTD_STAT_W-1:0] dtd_stat_erle,
+    input wire                      ram_en,
+    input wire                      ram_we,
+    input wire [        ADDR_W-1:0] ram_addr
 );
 
   localparam integer Channels = `MH_MAX_CHANNELS;
@@ -36,25 +39,40 @@ module mh_dtd_sva #(
   localparam [AgeW-1:0] FinishLimit = 200;
   localparam [AgeW-1:0] AgeMax = {AgeW{1'b1}};
   localparam [Channels-1:0] ChannelMask = {Channels{1'b1}} >> (Channels - NUM_CHANNELS);
+  localparam integer ErleW = 16;
+  localparam integer TrainedLsb = 24;
+  localparam integer TrainedW = 8;
+  localparam integer DbFracW = 8;
+  localparam [ErleW-1:0] ErleNone = 16'h8000;
 
-  integer                channel;
-  integer                word;
+  integer                  channel;
+  integer                  word;
 
   // Record in progress
-  reg                    waiting_done;
-  reg                    waiting_finish;
-  reg     [    AgeW-1:0] done_age;
-  reg     [    AgeW-1:0] finish_age;
-  reg     [`MH_CH_W-1:0] taken_channel;
-  reg                    taken_missing;
-  reg                    stat_seen;
-  reg                    epc_seen;
-  reg                    diverge_seen;
+  reg                      waiting_done;
+  reg                      waiting_finish;
+  reg     [      AgeW-1:0] done_age;
+  reg     [      AgeW-1:0] finish_age;
+  reg     [  `MH_CH_W-1:0] taken_channel;
+  reg                      taken_missing;
+  reg                      stat_seen;
+  reg                      epc_seen;
+  reg                      diverge_seen;
+  reg     [`MH_MODE_W-1:0] taken_mode;
+  reg     [  TrainedW-1:0] taken_trained;
+
+  // Highest ERLE reported since the channel's peak last restarted
+  reg     [     ErleW-1:0] best_erle      [Channels];
+  reg     [  Channels-1:0] freeze_prev;
+  wire    [  Channels-1:0] freeze_rise;
+  wire    [     ErleW-1:0] stat_erle;
+  wire                     clear_record;
+  wire                     best_trained;
 
   // Context words written since the channel's last restart
-  reg     [   Depth-1:0] written;
-  wire                   ram_read;
-  wire                   ram_write;
+  reg     [     Depth-1:0] written;
+  wire                     ram_read;
+  wire                     ram_write;
 
   // Age the record in progress
   always @(posedge clk) begin
@@ -68,6 +86,8 @@ module mh_dtd_sva #(
       stat_seen      <= 1'b0;
       epc_seen       <= 1'b0;
       diverge_seen   <= 1'b0;
+      taken_mode     <= `MH_MODE_ADAPT;
+      taken_trained  <= {TrainedW{1'b0}};
     end else if (rec_taken) begin
       waiting_done   <= 1'b1;
       waiting_finish <= 1'b1;
@@ -75,6 +95,8 @@ module mh_dtd_sva #(
       finish_age     <= 1;
       taken_channel  <= rec_channel;
       taken_missing  <= rec_missing;
+      taken_mode     <= rec_mode;
+      taken_trained  <= cfg_dtd_ncc[TrainedLsb+:TrainedW];
       stat_seen      <= 1'b0;
       epc_seen       <= 1'b0;
       diverge_seen   <= 1'b0;
@@ -115,6 +137,53 @@ module mh_dtd_sva #(
       end
     end
   end
+
+  // Follow the best ERLE of every channel
+  // The peak that confirms a Geigel hit is the ERLE of some tracking sample,
+  // and every ERLE is reported, so the best reported value bounds the peak.
+  // A restart, a clearing record and a divergence restart the peak, and the
+  // ERLE reported with them is not part of the new one.
+  assign stat_erle = dtd_stat_erle[ErleW-1:0];
+  assign clear_record = !taken_missing && (taken_mode == `MH_MODE_CLEAR);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (channel = 0; channel < Channels; channel = channel + 1) begin
+        best_erle[channel] <= ErleNone;
+      end
+    end else begin
+      if (dtd_stat_valid && ($signed(stat_erle) > $signed(best_erle[dtd_stat_channel]))) begin
+        best_erle[dtd_stat_channel] <= stat_erle;
+      end
+      if (dtd_stat_valid && clear_record) begin
+        best_erle[dtd_stat_channel] <= ErleNone;
+      end
+      if (dtd_clear_valid) begin
+        best_erle[dtd_clear_channel] <= ErleNone;
+      end
+      for (channel = 0; channel < Channels; channel = channel + 1) begin
+        if (chan_restart[channel]) begin
+          best_erle[channel] <= ErleNone;
+        end
+      end
+    end
+  end
+
+  // Find rising freeze flags
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      freeze_prev <= {Channels{1'b0}};
+    end else begin
+      freeze_prev <= dtd_freeze;
+    end
+  end
+
+  assign freeze_rise = dtd_freeze & ~freeze_prev;
+  assign best_trained = $signed(
+      {best_erle[taken_channel][ErleW-1], best_erle[taken_channel]}
+  ) >= $signed(
+      {1'b0, taken_trained, {DbFracW{1'b0}}}
+  );
 
   // Record handshake
   a_take_when_idle :
@@ -190,6 +259,18 @@ module mh_dtd_sva #(
       dtd_boost
   )));
 
+  // Double talk starts only on a confirmed hit of a trained channel
+  a_freeze_rise_own_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (freeze_rise != 32'd0) |-> (waiting_finish && !taken_missing &&
+      (freeze_rise == (32'd1 << taken_channel))));
+
+  a_freeze_rise_trained :
+  assert property (@(posedge clk) disable iff (!rst_n) (freeze_rise != 32'd0) |-> best_trained);
+
+  c_freeze_rise :
+  cover property (@(posedge clk) disable iff (!rst_n) freeze_rise != 32'd0);
+
   // Context RAM
   a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) ram_read |-> written[ram_addr]);
@@ -213,6 +294,8 @@ bind mh_dtd mh_dtd_sva #(
     .rec_taken(rec_taken),
     .rec_channel(rec_channel),
     .rec_missing(rec_missing),
+    .rec_mode(rec_mode),
+    .cfg_dtd_ncc(cfg_dtd_ncc),
     .dtd_idle(dtd_idle),
     .dtd_done(dtd_done),
     .dtd_freeze(dtd_freeze),
@@ -223,6 +306,7 @@ bind mh_dtd mh_dtd_sva #(
     .dtd_diverge(dtd_diverge),
     .dtd_stat_valid(dtd_stat_valid),
     .dtd_stat_channel(dtd_stat_channel),
+    .dtd_stat_erle(dtd_stat_erle),
     .ram_en(ram_en),
     .ram_we(ram_we),
     .ram_addr(ram_addr)
