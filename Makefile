@@ -12,7 +12,7 @@ RTL_SRC := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_F))
 WAIVERS := dv/lint/waivers.vlt
 
 RTL_DIR ?= rtl
-TB_SRC := dv/tb/mh_ref_pkg.sv dv/tb/mh_plant_pkg.sv dv/tb/mh_tb_pkg.sv \
+TB_SRC := dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_pkg.sv dv/tb/mh_plant_pkg.sv dv/tb/mh_tb_pkg.sv \
 	dv/tb/mh_tb_tests_pkg.sv dv/tb/mh_lec_tb.sv
 CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 UNIT_RTL := $(addprefix $(RTL_DIR)/,mh_ram_sp.v mh_mem.v mh_filt_lane.v mh_filt_acc.v mh_filt.v)
@@ -87,10 +87,10 @@ $(BUILD)/unit_%/sim: $(UNIT_RTL) dv/unit/mh_filt_mem_tb.sv $(UNIT_CHECKERS) $(CO
 		$(UNIT_RTL) $(UNIT_CHECKERS) $(CONFIG_$*) --Mdir $(BUILD)/unit_$* -o sim \
 		> $(BUILD)/unit_$*.build.log 2>&1 || { tail -30 $(BUILD)/unit_$*.build.log; exit 1; }
 
-$(BUILD)/model_selftest/sim: dv/tb/mh_ref_pkg.sv dv/tb/mh_ref_selftest.sv rtl/mh_defs.vh
+$(BUILD)/model_selftest/sim: dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_pkg.sv dv/tb/mh_ref_selftest.sv rtl/mh_defs.vh
 	@echo "build: reference model self-test"
 	@mkdir -p $(BUILD)
-	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --top-module mh_ref_selftest -Irtl dv/tb/mh_ref_pkg.sv \
+	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --top-module mh_ref_selftest -Irtl dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_pkg.sv \
 		dv/tb/mh_ref_selftest.sv --Mdir $(BUILD)/model_selftest -o sim \
 		> $(BUILD)/model_selftest.build.log 2>&1 || { tail -30 $(BUILD)/model_selftest.build.log; exit 1; }
 

@@ -4,6 +4,8 @@
 
 package mh_ref_pkg;
 
+  import mh_ref_det_pkg::*;
+
   localparam int MaxTapsLimit = 1024;
   localparam int MinTaps = 8;
   localparam int FullShift = 63;
@@ -32,6 +34,25 @@ package mh_ref_pkg;
     int unsigned delta;
     int unsigned eps;
     int unsigned far_floor;
+    int unsigned dtd_geigel;
+    int unsigned dtd_ncc;
+    int unsigned epc_detect;
+    int unsigned epc_boost;
+    int unsigned diverge;
+    int unsigned nlp_gate;
+    int unsigned nlp_ramp;
+    int unsigned nlp_background;
+    int unsigned nlp_cng;
+    int unsigned tone_coef;
+    int unsigned tone_block;
+    int unsigned tone_level;
+    int unsigned tone_timing;
+    int unsigned tone_rot_nb;
+    int unsigned tone_rot_wb;
+    int unsigned tone_release;
+    int unsigned tone_sine;
+    bit [31:0] nlp_enable;
+    bit [31:0] tone_enable;
   } mh_ref_cfg_t;
 
   typedef struct {
@@ -53,6 +74,20 @@ package mh_ref_pkg;
     int step_a;
     int step_b;
     int step_shift;
+    bit dt;
+    bit raised;
+    bit raised_step;
+    int unsigned mu_eff;
+    shortint erl;
+    shortint erle;
+    bit answer;
+    bit reversal;
+    bit tone_off;
+    bit tone_block_end;
+    bit epc_event;
+    bit diverge_event;
+    bit answer_event;
+    bit reversal_event;
   } mh_ref_result_t;
 
   // Register reset values
@@ -63,6 +98,25 @@ package mh_ref_pkg;
     cfg.delta = 32'h0001_0000;
     cfg.eps = 32'h0000_2000;
     cfg.far_floor = 32'h0000_2000;
+    cfg.dtd_geigel = 32'h00C8_4000;
+    cfg.dtd_ncc = 32'h0096_C000;
+    cfg.epc_detect = 32'h0190_0600;
+    cfg.epc_boost = 32'h0640_8000;
+    cfg.diverge = 32'h0320_FA00;
+    cfg.nlp_gate = 32'h0400_1200;
+    cfg.nlp_ramp = 32'h0800_0200;
+    cfg.nlp_background = 32'h0040_0008;
+    cfg.nlp_cng = 32'h0000_0001;
+    cfg.tone_coef = 32'h56E3_F5F5;
+    cfg.tone_block = 32'h0000_A050;
+    cfg.tone_level = 32'h4000_1FE1;
+    cfg.tone_timing = 32'h0032_2805;
+    cfg.tone_rot_nb = 32'h0000_7FFF;
+    cfg.tone_rot_wb = 32'h0000_7FFF;
+    cfg.tone_release = 32'h0000_0019;
+    cfg.tone_sine = 32'h5DFE_7F9B;
+    cfg.nlp_enable = 0;
+    cfg.tone_enable = 0;
     return cfg;
   endfunction
 
@@ -225,7 +279,9 @@ package mh_ref_pkg;
   // verilator lint_off DECLFILENAME
   class mh_ref_channel;
     // verilator lint_on DECLFILENAME
+    int index;
     int wideband_taps;
+    bit wideband;
     int taps;
     int log_taps;
     int coef_mem[MaxTapsLimit];
@@ -241,12 +297,17 @@ package mh_ref_pkg;
     int step_a;
     int step_b;
     int step_shift;
+    mh_ref_dtd dtd;
+    mh_ref_tone tone;
 
-    function new(int max_taps);
+    function new(int max_taps, int channel = 0);
       if (max_taps < MinTaps || max_taps > MaxTapsLimit || (max_taps & (max_taps - 1)) != 0) begin
         $fatal(1, "mh_ref_channel: MAX_TAPS %0d is not a power of two from 8 to 1024", max_taps);
       end
+      index = channel;
       wideband_taps = max_taps;
+      dtd = new();
+      tone = new();
       foreach (coef_mem[l]) coef_mem[l] = 0;
       foreach (history[l]) history[l] = 0;
       write_index = 0;
@@ -254,6 +315,7 @@ package mh_ref_pkg;
     endfunction
 
     function void restart(bit wideband);
+      this.wideband = wideband;
       taps = wideband ? wideband_taps : wideband_taps / 2;
       log_taps = $clog2(taps);
       write_index = 0;
@@ -266,6 +328,8 @@ package mh_ref_pkg;
       step_a = 0;
       step_b = 0;
       step_shift = FullShift;
+      dtd.restart();
+      tone.restart();
     endfunction
 
     function void request_clear();
@@ -299,9 +363,19 @@ package mh_ref_pkg;
       int unsigned magnitude;
       shortint y;
       shortint e;
+      shortint rec_sout;
+      shortint sout;
+      bit disabled;
+      bit frozen;
+      bit raised_step;
+      mh_ref_cfg_t step_cfg;
+      mh_ref_dtd_out_t detector;
+      mh_ref_tone_out_t tone_result;
 
       // Decide the pass mode
-      if (bypass || freeze || !adapt_flag) mode = clear_pending_flag ? ModeHoldZero : ModeHold;
+      disabled = bypass || (tone.reversal && cfg.tone_enable[index]);
+      frozen = freeze || !adapt_flag || dtd.dt;
+      if (disabled || frozen) mode = clear_pending_flag ? ModeHoldZero : ModeHold;
       else mode = clear_pending_flag ? ModeClear : ModeAdapt;
 
       // Give up x(n-L), then store x(n)
@@ -350,26 +424,45 @@ package mh_ref_pkg;
         if (magnitude > max_abs) max_abs = magnitude;
       end
 
-      // Form y, e and Sout
+      // Form y, e and the record's Sout
       y = shortint'(mh_ref_sat((acc + RoundHalf) >>> ProductShift, SampleMin, SampleMax));
       e = shortint'(mh_ref_sat(longint'(d) - longint'(y), SampleMin, SampleMax));
+      rec_sout = disabled ? d : e;
 
-      // Update energy and flags
+      // Update energy and far-end activity
       energy = energy + longint'(x) * longint'(x) - longint'(oldest) * longint'(oldest);
       far_active_flag = (energy >> log_taps) >= longint'(cfg.far_floor);
       missing_flag = missing;
       adapt_flag = far_active_flag && !missing;
       if (mode == ModeClear) clear_pending_flag = 1'b0;
 
-      // Compute the scalars for the next pass
-      mh_ref_step(cfg, log_taps, l1, weighted, energy, int'(e), step_a, step_b, step_shift);
+      // Run the double-talk detector, keeping the step flag it had before
+      raised_step = dtd.raised();
+      dtd.process(x, d, y, e, max_abs, mode, far_active_flag, missing, cfg.dtd_geigel, cfg.dtd_ncc,
+                  cfg.epc_detect, cfg.epc_boost, cfg.diverge, detector);
+      if (detector.diverge) clear_pending_flag = 1'b1;
+
+      // Run the tone disabler
+      tone.process(x, d, wideband, cfg.tone_enable[index], cfg.tone_coef, cfg.tone_sine,
+                   cfg.tone_block, cfg.tone_level, cfg.tone_timing, cfg.tone_rot_nb, cfg.tone_rot_wb,
+                   cfg.tone_release, tone_result);
+
+      // Compute the scalars for the next pass with mu_eff
+      step_cfg = cfg;
+      if (raised_step && (cfg.epc_boost & 32'hFFFF) > (cfg.mu & 32'hFFFF)) begin
+        step_cfg.mu = cfg.epc_boost & 32'hFFFF;
+      end
+      mh_ref_step(step_cfg, log_taps, l1, weighted, energy, int'(e), step_a, step_b, step_shift);
+
+      // Nonlinear processor output
+      sout = rec_sout;
 
       // Report
       r.y = y;
       r.e = e;
-      r.sout = bypass ? d : e;
+      r.sout = sout;
       r.mode = mode;
-      r.disabled = bypass;
+      r.disabled = disabled;
       r.missing = missing_flag;
       r.far_active = far_active_flag;
       r.clear_pending = clear_pending_flag;
@@ -384,10 +477,26 @@ package mh_ref_pkg;
       r.state[`MH_STATE_FAR_ACTIVE] = far_active_flag;
       r.state[`MH_STATE_MISSING] = missing_flag;
       r.state[`MH_STATE_MODE_LSB+:`MH_MODE_W] = mode[`MH_MODE_W-1:0];
-      r.state[`MH_STATE_DISABLED] = bypass;
+      r.state[`MH_STATE_DISABLED] = disabled;
+      r.state[`MH_STATE_DOUBLE_TALK] = detector.dt;
+      r.state[`MH_STATE_EPC] = dtd.raised();
       r.step_a = step_a;
       r.step_b = step_b;
       r.step_shift = step_shift;
+      r.dt = detector.dt;
+      r.raised = dtd.raised();
+      r.raised_step = raised_step;
+      r.mu_eff = step_cfg.mu & 32'hFFFF;
+      r.erl = detector.erl;
+      r.erle = detector.erle;
+      r.answer = tone_result.answer;
+      r.reversal = tone_result.reversal;
+      r.tone_off = (tone_result.answer || tone_result.reversal) && cfg.tone_enable[index];
+      r.tone_block_end = tone_result.block_end;
+      r.epc_event = detector.epc;
+      r.diverge_event = detector.diverge;
+      r.answer_event = tone_result.answer_rise;
+      r.reversal_event = tone_result.reversal_rise;
     endfunction
   endclass
 

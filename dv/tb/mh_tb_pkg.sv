@@ -423,6 +423,10 @@ package mh_tb_pkg;
     bit [31:0] snap_state[MaxChannels];
     bit [31:0] snap_power[MaxChannels];
     bit [31:0] snap_l1[MaxChannels];
+    bit [31:0] snap_erle[MaxChannels];
+    bit [31:0] snap_tone[MaxChannels];
+    bit [31:0] epc_count;
+    bit [31:0] diverge_count;
 
     // Values before recent changes, so a read near an event may return either one
     mh_tb_change_t history[$];
@@ -456,8 +460,8 @@ package mh_tb_pkg;
       define_sh(`MH_REG_EPC_DETECT, 32'hFFFF_FFFF, 32'h0190_0600);
       define_sh(`MH_REG_EPC_BOOST, 32'hFFFF_FFFF, 32'h0640_8000);
       define_sh(`MH_REG_DIVERGE, 32'hFFFF_FFFF, 32'h0320_FA00);
-      define_sh(`MH_REG_NLP_GATE, 32'h0000_FFFF, 32'h0000_1200);
-      define_sh(`MH_REG_NLP_RAMP, 32'hFFFF_FFFF, 32'h0040_0200);
+      define_sh(`MH_REG_NLP_GATE, 32'hFFFF_FFFF, 32'h0400_1200);
+      define_sh(`MH_REG_NLP_RAMP, 32'hFFFF_FFFF, 32'h0800_0200);
       define_sh(`MH_REG_NLP_BACKGROUND, 32'hFFFF_00FF, 32'h0040_0008);
       define_sh(`MH_REG_NLP_CNG, 32'h0000_FFFF, 32'h0000_0001);
       define_sh(`MH_REG_TONE_COEF, 32'hFFFF_FFFF, 32'h56E3_F5F5);
@@ -500,7 +504,11 @@ package mh_tb_pkg;
         snap_state[c] = 0;
         snap_power[c] = 0;
         snap_l1[c] = 0;
+        snap_erle[c] = 0;
+        snap_tone[c] = 0;
       end
+      epc_count = 0;
+      diverge_count = 0;
       history.delete();
       irq_history.delete();
       last_change = now;
@@ -573,7 +581,8 @@ package mh_tb_pkg;
         `MH_REG_PROTOCOL_COUNT: return protocol_count;
         `MH_REG_LATE_SOUT_COUNT: return late_count[Sout];
         `MH_REG_LATE_ROUT_COUNT: return late_count[Rout];
-        `MH_REG_EPC_COUNT, `MH_REG_DIVERGE_COUNT: return 0;
+        `MH_REG_EPC_COUNT: return epc_count;
+        `MH_REG_DIVERGE_COUNT: return diverge_count;
         `MH_REG_UNDERRUN_FLAGS: return underrun_flags;
         `MH_REG_OVERRUN_FLAGS: return overrun_flags;
         `MH_REG_DROP_FLAGS: return drop_flags;
@@ -587,6 +596,8 @@ package mh_tb_pkg;
         `MH_REG_CH_STATE: return snap_state[channel];
         `MH_REG_CH_POWER: return snap_power[channel];
         `MH_REG_CH_L1: return snap_l1[channel];
+        `MH_REG_CH_ERLE: return snap_erle[channel];
+        `MH_REG_CH_TONE: return snap_tone[channel];
         `MH_REG_CH_UNDERRUN_COUNT: return 32'(underrun_count[channel]);
         `MH_REG_CH_OVERRUN_COUNT: return 32'(overrun_count[channel]);
         `MH_REG_CH_DROP_COUNT: return 32'(drop_count[channel]);
@@ -611,7 +622,7 @@ package mh_tb_pkg;
       case (word)
         `MH_REG_IRQ_STATUS, `MH_REG_STROBE_ERR_COUNT, `MH_REG_PROTOCOL_COUNT,
         `MH_REG_LATE_SOUT_COUNT, `MH_REG_LATE_ROUT_COUNT, `MH_REG_UNDERRUN_FLAGS,
-        `MH_REG_OVERRUN_FLAGS, `MH_REG_DROP_FLAGS:
+        `MH_REG_OVERRUN_FLAGS, `MH_REG_DROP_FLAGS, `MH_REG_EPC_COUNT, `MH_REG_DIVERGE_COUNT:
         return 1'b1;
         default: ;
       endcase
@@ -787,6 +798,24 @@ package mh_tb_pkg;
       snap_state[channel] = result.state;
       snap_power[channel] = result.power;
       snap_l1[channel] = result.l1_reg;
+      snap_erle[channel] = {16'(result.erl), 16'(result.erle)};
+      snap_tone[channel] = {30'h0, result.reversal, result.answer};
+    endfunction
+
+    // Detector events of one processed sample
+    function void detector_events(mh_ref_result_t result);
+      if (result.epc_event) begin
+        touch(`MH_REG_EPC_COUNT);
+        epc_count++;
+        set_irq(`MH_IRQ_EPC);
+      end
+      if (result.diverge_event) begin
+        touch(`MH_REG_DIVERGE_COUNT);
+        diverge_count++;
+        set_irq(`MH_IRQ_DIVERGE);
+      end
+      if (result.answer_event) set_irq(`MH_IRQ_TONE_ANSWER);
+      if (result.reversal_event) set_irq(`MH_IRQ_TONE_REVERSAL);
     endfunction
 
     // Effects applied before the hardware sets of the same cycle, so a set wins
@@ -842,6 +871,25 @@ package mh_tb_pkg;
       cfg.delta = active[`MH_REG_DELTA];
       cfg.eps = active[`MH_REG_EPS];
       cfg.far_floor = active[`MH_REG_FAR_FLOOR];
+      cfg.dtd_geigel = active[`MH_REG_DTD_GEIGEL];
+      cfg.dtd_ncc = active[`MH_REG_DTD_NCC];
+      cfg.epc_detect = active[`MH_REG_EPC_DETECT];
+      cfg.epc_boost = active[`MH_REG_EPC_BOOST];
+      cfg.diverge = active[`MH_REG_DIVERGE];
+      cfg.nlp_gate = active[`MH_REG_NLP_GATE];
+      cfg.nlp_ramp = active[`MH_REG_NLP_RAMP];
+      cfg.nlp_background = active[`MH_REG_NLP_BACKGROUND];
+      cfg.nlp_cng = active[`MH_REG_NLP_CNG];
+      cfg.tone_coef = active[`MH_REG_TONE_COEF];
+      cfg.tone_block = active[`MH_REG_TONE_BLOCK];
+      cfg.tone_level = active[`MH_REG_TONE_LEVEL];
+      cfg.tone_timing = active[`MH_REG_TONE_TIMING];
+      cfg.tone_rot_nb = active[`MH_REG_TONE_ROT_NB];
+      cfg.tone_rot_wb = active[`MH_REG_TONE_ROT_WB];
+      cfg.tone_release = active[`MH_REG_TONE_RELEASE];
+      cfg.tone_sine = active[`MH_REG_TONE_SINE];
+      cfg.nlp_enable = active[`MH_REG_CH_NLP_ENABLE];
+      cfg.tone_enable = active[`MH_REG_CH_TONE_ENABLE];
       return cfg;
     endfunction
   endclass
@@ -910,7 +958,7 @@ package mh_tb_pkg;
       this.log = log;
       observer = null;
       busy_cycles = 0;
-      for (int c = 0; c < MaxChannels; c++) channel_model[c] = new(max_taps);
+      for (int c = 0; c < MaxChannels; c++) channel_model[c] = new(max_taps, c);
       frames_accepted = 0;
       strobes_ignored = 0;
       samples_processed = 0;
@@ -1040,6 +1088,7 @@ package mh_tb_pkg;
           d = processing_written[Sin][entry] ? shortint'(processing_data[Sin][entry]) : 16'sh0;
           if (missing) regs.underrun_event(c);
           channel_model[c].process(x, d, missing, freeze[c], bypass[c], cfg, result);
+          regs.detector_events(result);
           if (result.mode < 0 || result.mode > 3) begin
             log.error($sformatf("reference model returned mode %0d", result.mode));
           end
