@@ -41,6 +41,8 @@ package mh_ref_det_pkg;
     bit reversed[2];
     bit signal[2];
     bit qualify[2];
+    int zr[2];
+    int zi[2];
   } mh_ref_tone_out_t;
 
   typedef struct {
@@ -444,6 +446,8 @@ package mh_ref_det_pkg;
       for (int p = 0; p < 2; p++) begin
         b = mh_ref_tone_block(s1[p], s2[p], energy[p], coef, sine, length, abs_level, rel_level);
         o.qualify[p] = b.qualify;
+        o.zr[p] = b.zr;
+        o.zi[p] = b.zi;
         o.signal[p] = b.signal;
         s1[p] = 0;
         s2[p] = 0;
