@@ -13,7 +13,7 @@ WAIVERS := dv/lint/waivers.vlt
 
 RTL_DIR ?= rtl
 TB_SRC := dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_pkg.sv dv/tb/mh_plant_pkg.sv dv/tb/mh_tb_pkg.sv \
-	dv/tb/mh_tb_tests_pkg.sv dv/tb/mh_lec_tb.sv
+	dv/tb/mh_tb_tests_pkg.sv dv/tb/mh_tb_det_tests_pkg.sv dv/tb/mh_lec_tb.sv
 CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 UNIT_RTL := $(addprefix $(RTL_DIR)/,mh_ram_sp.v mh_mem.v mh_filt_lane.v mh_filt_acc.v mh_filt.v)
 UNIT_CHECKERS := dv/checkers/mh_filt_sva.sv dv/checkers/mh_mem_sva.sv
@@ -43,6 +43,9 @@ TESTS := \
 	strobe_edge_beats@mid strobe_edge_beats@mid:2 \
 	port_errors@mid port_errors@mid:2 strobe_errors@mid long_stall@mid long_stall@mid:2 \
 	clipped_near_silent_far@mid clear_while_frozen@mid \
+	dtd_double_talk@mid dtd_echo_jump@mid dtd_epc@mid dtd_diverge@mid dtd_clipped_silent_far@mid \
+	dtd_sin_gap@mid \
+	tone_detect@mid tone_reject@mid tone_release@mid \
 	small_wideband@small busy_strobe@small busy_strobe@small:2 \
 	basic@ship mode_switch_all@ship frame_load_wb@ship
 

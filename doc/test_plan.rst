@@ -74,6 +74,11 @@ The ERLE runs use four channels and a short slot table because a second of
 channel time at the shipped frame length would take too long in simulation. The
 channel arithmetic does not depend on the number of channels or the slot table.
 
+The detector and tone tests run at the mid set with three to six channels
+enabled, so that the strobe period can be cut to 3,500 or 4,000 cycles and a
+second of channel time stays within about two minutes. The tone tests use the
+reset tone settings, with 10 ms blocks, and the mid tail of 4 ms.
+
 Tests
 -----
 
@@ -150,6 +155,52 @@ Tests
    * - ``clear_while_frozen``
      - mid
      - A commanded clear while frozen and while bypassed is held until release
+   * - ``dtd_double_talk``
+     - mid
+     - Near-end speech over far-end speech on a narrowband and a wideband
+       channel: every pass after a double-talk sample is held, every run lasts
+       at least the hangover, ``CH_L1`` holds across held passes, no double
+       talk in single talk or on a channel without a near talker, and ERLE at
+       least 10 dB once the double talk ends
+   * - ``dtd_echo_jump``
+     - mid
+     - Echo-path jump during confirmed double talk: no coefficient written while
+       held, no EPC or divergence on a double-talk sample, and 20 dB ERLE
+       again after the double talk ends (time printed)
+   * - ``dtd_epc``
+     - mid
+     - Echo-path jump without double talk at MU 1/32, first with ``MU_EPC``
+       equal to MU, then with the reset ``EPC_BOOST``: EPC declared, the raised
+       step used, and 20 dB ERLE reached sooner with it (both times printed)
+   * - ``dtd_diverge``
+     - mid
+     - Path inverted at half gain under a zero step: divergence declared, the
+       clear held while ``CH_FREEZE`` is set and performed by the first active
+       pass, ``DIVERGE_COUNT`` and ``IRQ_STATUS.DIVERGE``, reconvergence
+   * - ``dtd_clipped_silent_far``
+     - mid
+     - Full-scale clipped Sin under far-end silence at ERL 6 to 12 dB: held
+       passes, ``CH_L1`` and ``CH_ERLE`` unchanged, no double talk, EPC or
+       divergence, Sout = Sin once the echo has left, and 20 dB ERLE as soon
+       as the far end returns
+   * - ``tone_detect``
+     - mid
+     - 2100 Hz answer tone at -12 dBm0 on Rin (narrowband) and Sin (wideband),
+       with and without reversals every 450 ms, each reversal in the middle of
+       a block: ANSWER within 80 ms, REVERSAL within 30 ms of the first
+       reversal, passes disabled with Sout = Sin, release 25 to 27 blocks after
+       the tone
+   * - ``tone_reject``
+     - mid
+     - No ANSWER for tones 150 Hz off frequency (narrowband and wideband),
+       7 dB under the level threshold or 25 ms long, and no REVERSAL for
+       reversals every 300 ms or 600 ms
+   * - ``tone_release``
+     - mid
+     - Reversals at block edges on Sin (narrowband) and Rin (wideband), release
+       timing, ``CH_TONE_ENABLE`` cleared under a reversal releases at its
+       strobe, and a ``CH_CLEAR`` during the disable stays pending, writes no
+       tap and is performed by the first active pass after the release
 
 Assertions
 ----------

@@ -22,6 +22,10 @@ package mh_plant_pkg;
   localparam int NearSpeech = 1;
   localparam int NearClipped = 2;
 
+  localparam int ToneOff = 0;
+  localparam int ToneRin = 1;
+  localparam int ToneSin = 2;
+
   localparam real Pi = 3.14159265358979323846;
   localparam real FullScale = 32768.0;
   localparam real TailMs = 64.0;
@@ -229,6 +233,14 @@ package mh_plant_pkg;
     mh_plant_rng noise_rng;
     mh_plant_talker far_talker;
     mh_plant_talker near_talker;
+    int tone_path;
+    real tone_hz;
+    real tone_amplitude;
+    real tone_phase;
+    real tone_reversal_ms;
+    longint tone_index;
+    longint tone_length;
+    longint tone_reversals;
 
     function new(int unsigned seed, mh_plant_cfg_t cfg);
       channel_seed = seed;
@@ -248,7 +260,46 @@ package mh_plant_pkg;
       else near_talker = new(seed, 4, fs, dbfs_to_rms(cfg.near_dbfs));
       foreach (history[i]) history[i] = 0;
       position = 0;
+      tone_path = ToneOff;
+      tone_reversals = 0;
       draw_path(seed, cfg.delay_ms);
+    endfunction
+
+    // Sine on one path at a level in dBFS, with a 180-degree reversal every reversal_ms
+    // (0 for none), for duration_ms (0 for no end). On Rin it replaces the far end, on Sin
+    // it adds to the echo.
+    function void start_tone(int path, real hz, real dbfs, real reversal_ms, real duration_ms);
+      tone_path = path;
+      tone_hz = hz;
+      tone_amplitude = FullScale * (10.0 ** (dbfs / 20.0));
+      tone_phase = 0.0;
+      tone_reversal_ms = reversal_ms;
+      tone_index = 0;
+      tone_length = (duration_ms > 0.0) ? longint'($rtoi(duration_ms * fs / 1000.0 + 0.5)) : -1;
+      tone_reversals = 0;
+    endfunction
+
+    function void stop_tone();
+      tone_path = ToneOff;
+    endfunction
+
+    function real tone_next();
+      longint period;
+      real value;
+      if (tone_length >= 0 && tone_index >= tone_length) begin
+        tone_path = ToneOff;
+        return 0.0;
+      end
+      if (tone_reversal_ms > 0.0 && tone_index > 0) begin
+        period = longint'($rtoi(tone_reversal_ms * fs / 1000.0 + 0.5));
+        if (tone_index % period == 0) begin
+          tone_phase += Pi;
+          tone_reversals++;
+        end
+      end
+      value = tone_amplitude * $sin(2.0 * Pi * tone_hz * real'(tone_index) / fs + tone_phase);
+      tone_index++;
+      return value;
     endfunction
 
     // Sparse path: pure delay, then a decaying tail of random sign. The
@@ -296,6 +347,11 @@ package mh_plant_pkg;
       draw_path(seed, rng.range(0.0, channel_cfg.delay_ms));
     endfunction
 
+    // Scale the present path, for a jump in gain or sign
+    function void scale_path(real gain);
+      foreach (path[k]) path[k] *= gain;
+    endfunction
+
     // Single tap of the given gain after a pure delay
     function void set_single_tap(real delay_ms, real gain);
       delay_samples = $rtoi(delay_ms * fs / 1000.0 + 0.5);
@@ -337,6 +393,7 @@ package mh_plant_pkg;
         end
         default: far_sample = 0.0;
       endcase
+      if (tone_path == ToneRin) far_sample = tone_next();
       rin = sat16_round(far_sample);
       history[position] = int'(rin);
 
@@ -357,6 +414,7 @@ package mh_plant_pkg;
         default: near = 0.0;
       endcase
 
+      if (tone_path == ToneSin) near += tone_next();
       noise = noise_rms * noise_rng.gauss();
       sin   = sat16_round(echo + near + noise);
     endfunction

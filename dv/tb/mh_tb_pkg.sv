@@ -899,6 +899,9 @@ package mh_tb_pkg;
     virtual function void delivered(int stream, mh_tb_entry_t entry, bit [15:0] data,
                                     longint cycle);
     endfunction
+
+    virtual function void processed(int channel, shortint x, shortint d, mh_ref_result_t result);
+    endfunction
   endclass
 
   // Frame schedule, sorting, reference channels, output buffer and slot checks
@@ -1089,6 +1092,7 @@ package mh_tb_pkg;
           if (missing) regs.underrun_event(c);
           channel_model[c].process(x, d, missing, freeze[c], bypass[c], cfg, result);
           regs.detector_events(result);
+          if (observer != null) observer.processed(c, x, d, result);
           if (result.mode < 0 || result.mode > 3) begin
             log.error($sformatf("reference model returned mode %0d", result.mode));
           end
@@ -1319,6 +1323,7 @@ package mh_tb_pkg;
     mh_tb_data_source source[MaxChannels];
     bit [31:0] send_enable;
     bit [31:0] send_wideband;
+    bit [31:0] drop_sin;
     int missing_permille;
     int duplicate_permille;
     int illegal_permille;
@@ -1335,6 +1340,7 @@ package mh_tb_pkg;
       this.log = log;
       send_enable = 0;
       send_wideband = 0;
+      drop_sin = 0;
       missing_permille = 0;
       duplicate_permille = 0;
       illegal_permille = 0;
@@ -1405,7 +1411,7 @@ package mh_tb_pkg;
             source[c].next(sample.rin, sample.sin, sample.echo, sample.noise);
             if (keep_samples) kept[c].push_back(sample);
             if (!rng.chance(missing_permille)) push(rin_beats, c, s, 16'(sample.rin));
-            if (!rng.chance(missing_permille)) push(sin_beats, c, s, 16'(sample.sin));
+            if (!drop_sin[c] && !rng.chance(missing_permille)) push(sin_beats, c, s, 16'(sample.sin));
             if (rng.chance(duplicate_permille)) begin
               if (rng.chance(500)) push(rin_beats, c, s, 16'(rng.next()));
               else push(sin_beats, c, s, 16'(rng.next()));

@@ -1,0 +1,1375 @@
+// Detector and tone tests
+
+`include "mh_defs.vh"
+
+// Cycle counts are longint and sizes int, and the mix is intended throughout
+/* verilator lint_off WIDTHEXPAND */
+
+package mh_tb_det_tests_pkg;
+
+  import mh_ref_pkg::*;
+  import mh_plant_pkg::*;
+  import mh_tb_pkg::*;
+  import mh_tb_tests_pkg::*;
+
+  localparam real Reconverged = 20.0;
+  localparam real ProtectedErle = 10.0;
+  localparam real AnswerLevelDbfs = -15.14;
+  localparam real AnswerHz = 2100.0;
+  localparam real ReversalMs = 450.0;
+  localparam int Hangover = 200;
+  localparam int FadeSamples = 100;
+  localparam int ProgressFrames = 800;
+  localparam int PassCycles = 360;
+  localparam int FrameOverhead = 1104;
+
+  // What the model computed for one sample of a channel
+  typedef struct {
+    int mode;
+    bit dt;
+    bit raised_step;
+    bit raised;
+    bit far_active;
+    bit disabled;
+    bit clear_pending;
+    bit missing;
+    bit answer;
+    bit reversal;
+    bit epc;
+    bit diverge;
+    bit answer_event;
+    bit reversal_event;
+    int unsigned mu_eff;
+    shortint erle;
+    shortint erl;
+    shortint x;
+    shortint d;
+    shortint sout;
+    longint unsigned l1;
+  } mh_tb_det_sample_t;
+
+  // Keeps every model result next to the ERLE windows of the delivered beats
+  class mh_tb_det_observer extends mh_tb_echo_observer;
+    mh_tb_det_sample_t samples[MaxChannels][$];
+
+    function new(mh_tb_traffic traffic, mh_tb_log log);
+      super.new(traffic, log);
+    endfunction
+
+    virtual function void processed(int channel, shortint x, shortint d, mh_ref_result_t result);
+      mh_tb_det_sample_t sample;
+      sample.mode = result.mode;
+      sample.dt = result.dt;
+      sample.raised_step = result.raised_step;
+      sample.raised = result.raised;
+      sample.far_active = result.far_active;
+      sample.disabled = result.disabled;
+      sample.clear_pending = result.clear_pending;
+      sample.missing = result.missing;
+      sample.answer = result.answer;
+      sample.reversal = result.reversal;
+      sample.epc = result.epc_event;
+      sample.diverge = result.diverge_event;
+      sample.answer_event = result.answer_event;
+      sample.reversal_event = result.reversal_event;
+      sample.mu_eff = result.mu_eff;
+      sample.erle = result.erle;
+      sample.erl = result.erl;
+      sample.x = x;
+      sample.d = d;
+      sample.sout = result.sout;
+      sample.l1 = result.l1;
+      samples[channel].push_back(sample);
+    endfunction
+
+    function int count(int channel);
+      return samples[channel].size();
+    endfunction
+
+    function int events(int channel, int first, int last, bit diverge_kind);
+      int total;
+      total = 0;
+      for (int n = first; n < last && n < count(channel); n++) begin
+        total += diverge_kind ? samples[channel][n].diverge : samples[channel][n].epc;
+      end
+      return total;
+    endfunction
+
+    function int double_talk(int channel, int first, int last);
+      int total;
+      total = 0;
+      for (int n = first; n < last && n < count(channel); n++) total += samples[channel][n].dt;
+      return total;
+    endfunction
+
+    // First sample from first on where the flag is set, or -1
+    function int first_set(int channel, int first, bit reversal_kind);
+      for (int n = first; n < count(channel); n++) begin
+        if (reversal_kind ? samples[channel][n].reversal : samples[channel][n].answer) return n;
+      end
+      return -1;
+    endfunction
+
+    // Every held pass keeps the L1 norm of the pass before it
+    function int held_changes(int channel, int first, int last);
+      int total;
+      total = 0;
+      for (int n = (first < 1) ? 1 : first; n < last && n < count(channel); n++) begin
+        if ((samples[channel][n].mode == ModeHold || samples[channel][n].mode == ModeHoldZero) &&
+            samples[channel][n].l1 != samples[channel][n-1].l1 &&
+            samples[channel][n-1].mode != ModeClear) begin
+          total++;
+        end
+      end
+      return total;
+    endfunction
+  endclass
+
+  // Shared set-up and measurement of the detector and tone tests
+  virtual class mh_tb_det_test extends mh_tb_test;
+    mh_tb_det_observer watch;
+    bit [31:0] enable;
+    bit [31:0] wideband;
+    int passes;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    // Period for a known number of passes per frame, unless +PERIOD is given
+    function void period_for(int pass_count);
+      longint cycles;
+      if ($test$plusargs("PERIOD=")) return;
+      cycles = longint'(pass_count) * PassCycles + FrameOverhead;
+      cycles = ((cycles + 499) / 500) * 500;
+      if (cycles < env.period) env.set_period(cycles);
+    endfunction
+
+    function int sample_rate(int channel);
+      return wideband[channel] ? 16000 : 8000;
+    endfunction
+
+    function real ms_of(int channel, longint samples);
+      return 1000.0 * real'(samples) / real'(sample_rate(channel));
+    endfunction
+
+    function int samples_of(int channel, real ms);
+      return int'(ms * real'(sample_rate(channel)) / 1000.0);
+    endfunction
+
+    function int frames_of(real ms);
+      return int'(ms * 8.0);
+    endfunction
+
+    function void plant_channel(int channel, int far_kind, real erl_db, real delay_ms,
+                                real near_dbfs);
+      mh_plant_cfg_t cfg;
+      mh_tb_plant_source plant;
+      cfg.far_kind = far_kind;
+      cfg.far_dbfs = -15.0;
+      cfg.erl_db = erl_db;
+      cfg.delay_ms = delay_ms;
+      cfg.wideband = wideband[channel];
+      cfg.noise_db = 50.0;
+      cfg.near_kind = NearNone;
+      cfg.near_dbfs = near_dbfs;
+      plant = new(32'(seed) * 131 + 32'(channel) * 1009 + 17, cfg, env.max_taps);
+      env.traffic.source[channel] = plant;
+    endfunction
+
+    // Observer, channel bitmaps and the first strobe
+    task start(bit [31:0] tone_enable);
+      env.traffic.keep_samples = 1'b1;
+      watch = new(env.traffic, env.log);
+      env.frame.observer = watch;
+      for (int c = 0; c < env.num_channels; c++) watch.window_length[c] = wideband[c] ? 160 : 80;
+      set_channels(enable, wideband, 0, 0);
+      if (tone_enable != 0) write_check(`MH_REG_CH_TONE_ENABLE, tone_enable);
+      start_run();
+    endtask
+
+    task run_frames(int count, string label);
+      for (int f = 1; f <= count; f++) begin
+        wait_frames(1);
+        if (f % ProgressFrames == 0) begin
+          note($sformatf("%s, %0d ms of %0d", label, f / 8, count / 8));
+        end
+      end
+    endtask
+
+    // Sleep to the quiet end of the frame, after every detector event of the frame
+    task frame_end(int reads);
+      longint target;
+      target = env.next_t0() - 40 - 4 * reads - quiet_reserve;
+      if (target > env.now) wait_until(target);
+    endtask
+
+    task read_channel(int channel, output bit [31:0] state, output bit [31:0] l1);
+      read(channel_reg(channel, `MH_REG_CH_STATE), state);
+      read(channel_reg(channel, `MH_REG_CH_L1), l1);
+    endtask
+
+    function bit [1:0] mode_of(bit [31:0] state);
+      return state[`MH_STATE_MODE_LSB+:`MH_MODE_W];
+    endfunction
+
+    // First 10 ms window from first on with ERLE at or above level, or -1
+    function int window_reaching(int channel, int first, real level);
+      for (int w = first; w < watch.windows(channel); w++) begin
+        if (watch.erle_db[channel][w] >= level) return w;
+      end
+      return -1;
+    endfunction
+
+    function string erle_trace(int channel, int first, int count);
+      string trace;
+      trace = "";
+      for (int w = first; w < first + count && w < watch.windows(channel); w++) begin
+        trace = {trace, $sformatf(" %.1f", watch.erle_db[channel][w])};
+      end
+      return trace;
+    endfunction
+
+    function real last_erle(int channel, int windows);
+      int count;
+      count = watch.windows(channel);
+      return watch.erle_over(channel, count - windows, count - 1);
+    endfunction
+
+    // Passes after a double-talk sample are frozen, and runs last the hangover
+    function void check_hangover(int channel, int first, int last, string label);
+      int run;
+      int short_runs;
+      int unfrozen;
+      run = 0;
+      short_runs = 0;
+      unfrozen = 0;
+      for (int n = first; n < last && n < watch.count(channel); n++) begin
+        if (n > first && watch.samples[channel][n-1].dt &&
+            watch.samples[channel][n].mode != ModeHold &&
+            watch.samples[channel][n].mode != ModeHoldZero) begin
+          unfrozen++;
+        end
+        if (watch.samples[channel][n].dt) begin
+          run++;
+        end else begin
+          if (run > 0 && run <= Hangover && watch.samples[channel][n].far_active &&
+              n - run > first && watch.samples[channel][n-run-1].far_active) begin
+            short_runs++;
+          end
+          run = 0;
+        end
+      end
+      check(unfrozen == 0, $sformatf(
+            "%s: channel %0d adapted on %0d passes after a double-talk sample",
+            label, channel, unfrozen));
+      check(short_runs == 0, $sformatf(
+            "%s: channel %0d ended %0d double-talk runs before the %0d-sample hangover",
+            label, channel, short_runs, Hangover));
+    endfunction
+  endclass
+
+  // Near-end speech over far-end speech freezes adaptation for the hangover
+  class mh_tb_test_dtd_double_talk extends mh_tb_det_test;
+    localparam int Control = 2;
+    int converge;
+    int single;
+    int talk;
+    int after;
+
+    function new();
+      super.new("dtd_double_talk");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      converge = plusarg_int("CONVERGE", 1200);
+      single = plusarg_int("SINGLE", 800);
+      talk = plusarg_int("TALK", 3200);
+      after = plusarg_int("AFTER", 1600);
+      frames = converge + single + talk + after;
+      half_period();
+      set_watchdog(frames);
+    endfunction
+
+    virtual task run();
+      bit [31:0] state;
+      bit [31:0] l1;
+      bit [31:0] last_l1;
+      int held_reads;
+      int held_moved;
+      int dt_reads;
+      int talk_start[3];
+      int talk_end[3];
+      int single_dt;
+      int window_start;
+      mh_plant_channel plant;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+
+      // Channel 0 narrowband and 1 wideband get a near talker, channel 2 never does
+      enable = 32'h07;
+      wideband = 32'h02;
+      plant_channel(0, FarWhite, 10.0, 1.0, -6.0);
+      plant_channel(1, FarWhite, 12.0, 2.0, -6.0);
+      plant_channel(Control, FarWhite, 10.0, 1.5, -100.0);
+      start(0);
+
+      // Converge on white noise, then change to far-end speech
+      run_frames(converge, "converging on white noise");
+      for (int c = 0; c < 3; c++) begin
+        plant = plant_of(c);
+        if (plant == null) return;
+        plant.set_far_kind(FarSpeech);
+      end
+      run_frames(single, "far-end speech alone");
+      check_quiet("converged");
+      for (int c = 0; c < 3; c++) begin
+        note($sformatf("channel %0d converged: ERLE %.1f dB over the last 100 ms", c,
+                       last_erle(c, 10)));
+        talk_start[c] = watch.count(c);
+      end
+      window_start = watch.windows(0);
+
+      // Near end talks over the far end
+      for (int c = 0; c < 2; c++) begin
+        plant = plant_of(c);
+        if (plant == null) return;
+        plant.set_near_kind(NearSpeech);
+        plant.near_talker.start_now();
+      end
+      note($sformatf("near-end speech on channels 0 and 1 for %0d frames", talk));
+      held_reads = 0;
+      held_moved = 0;
+      dt_reads = 0;
+      last_l1 = 0;
+      for (int f = 1; f <= talk; f++) begin
+        wait_frames(1);
+        read_channel(0, state, l1);
+        if (state[`MH_STATE_DOUBLE_TALK]) dt_reads++;
+        if (mode_of(state) == `MH_MODE_HOLD && f > 1) begin
+          held_reads++;
+          if (l1 != last_l1) held_moved++;
+        end
+        last_l1 = l1;
+        if (f % ProgressFrames == 0) note($sformatf("double talk, %0d ms of %0d", f / 8, talk / 8));
+      end
+      // Measure the protected filter on white noise again
+      for (int c = 0; c < 3; c++) begin
+        plant = plant_of(c);
+        plant.set_near_kind(NearNone);
+        plant.set_far_kind(FarWhite);
+        talk_end[c] = watch.count(c);
+      end
+      note($sformatf(
+           "channel 0 read DOUBLE_TALK in %0d of %0d frames, MODE HOLD in %0d, CH_L1 moved in %0d of them",
+           dt_reads, talk, held_reads, held_moved));
+      check(held_moved == 0, "channel 0: CH_L1 changed across a held pass");
+      check(dt_reads > talk / 5, $sformatf(
+            "channel 0: DOUBLE_TALK in only %0d of %0d frames of near-end speech", dt_reads, talk));
+
+      run_frames(after, "far-end white noise alone");
+      check_quiet("end");
+
+      // Judge the model's decisions, which the scoreboard held the design to
+      for (int c = 0; c < 3; c++) begin
+        check_hangover(c, 1, watch.count(c), "double talk");
+        check(watch.held_changes(c, 1, watch.count(c)) == 0, $sformatf(
+              "channel %0d: a held pass changed the coefficients", c));
+        single_dt = watch.double_talk(c, talk_start[c] - samples_of(c, 100.0), talk_start[c]) +
+            watch.double_talk(c, talk_end[c] + samples_of(c, 100.0), watch.count(c));
+        note($sformatf(
+             "channel %0d: %0d double-talk samples of %0d with near speech, %0d in single talk; ERLE %.1f dB before, %.1f dB in the last 100 ms",
+             c, watch.double_talk(c, talk_start[c], talk_end[c]), talk_end[c] - talk_start[c],
+             single_dt, watch.erle_over(c, window_start - 10, window_start - 1), last_erle(c, 10)));
+        check(single_dt <= (watch.count(c) - talk_end[c]) / 100, $sformatf(
+              "channel %0d: %0d double-talk samples in far-end single talk", c, single_dt));
+        check(last_erle(c, 10) >= ProtectedErle, $sformatf(
+              "channel %0d: ERLE %.1f dB after the double talk, the filter was not protected", c,
+              last_erle(c, 10)));
+      end
+      for (int c = 0; c < 2; c++) begin
+        check(watch.double_talk(c, talk_start[c], talk_end[c]) > (talk_end[c] - talk_start[c]) / 5,
+              $sformatf("channel %0d: near-end speech was seldom confirmed as double talk", c));
+      end
+      check(watch.double_talk(Control, 0, watch.count(Control)) <= watch.count(Control) / 100,
+            "control channel: double talk without a near talker");
+    endtask
+  endclass
+
+  // Echo-path jump during double talk: frozen while it lasts, reconverged after
+  class mh_tb_test_dtd_echo_jump extends mh_tb_det_test;
+    int converge;
+    int talk;
+    int recover;
+
+    function new();
+      super.new("dtd_echo_jump");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      converge = plusarg_int("CONVERGE", 1200);
+      talk = plusarg_int("TALK", 1600);
+      recover = plusarg_int("RECOVER", 4000);
+      frames = converge + talk + recover + 400;
+      half_period();
+      set_watchdog(frames);
+    endfunction
+
+    virtual task run();
+      bit [31:0] state;
+      bit [31:0] l1;
+      bit [31:0] last_l1;
+      int held_reads;
+      int held_moved;
+      int jump_sample[2];
+      int end_sample[2];
+      int end_window[2];
+      int reached;
+      int waited;
+      bit both;
+      mh_plant_channel plant;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+      enable = 32'h03;
+      wideband = 32'h02;
+      plant_channel(0, FarWhite, 10.0, 1.0, -6.0);
+      plant_channel(1, FarWhite, 12.0, 2.0, -6.0);
+      start(0);
+
+      run_frames(converge, "converging");
+      check_quiet("converged");
+      for (int c = 0; c < 2; c++) begin
+        note($sformatf("channel %0d converged: ERLE %.1f dB over the last 100 ms", c,
+                       last_erle(c, 10)));
+        check(last_erle(c, 10) >= Reconverged, $sformatf("channel %0d did not converge", c));
+        plant = plant_of(c);
+        if (plant == null) return;
+        plant.set_near_kind(NearSpeech);
+        plant.near_talker.start_now();
+      end
+
+      // Jump both paths once both channels are frozen by double talk
+      waited = 0;
+      both = 1'b0;
+      while (!both && waited < 800) begin
+        wait_frames(1);
+        waited++;
+        both = watch.samples[0][$].dt && watch.samples[1][$].dt;
+      end
+      check(both, "double talk was never confirmed on both channels");
+      for (int c = 0; c < 2; c++) begin
+        plant = plant_of(c);
+        plant.jump_path(32'(seed) * 7 + 32'(c) + 101);
+        jump_sample[c] = watch.count(c);
+      end
+      note($sformatf("echo paths jumped %0d frames into the double talk", waited));
+
+      // Keep CH_L1 while the pass is held
+      held_reads = 0;
+      held_moved = 0;
+      last_l1 = 0;
+      for (int f = 1; f <= talk; f++) begin
+        wait_frames(1);
+        read_channel(0, state, l1);
+        if (mode_of(state) == `MH_MODE_HOLD && f > 1) begin
+          held_reads++;
+          if (l1 != last_l1) held_moved++;
+        end
+        last_l1 = l1;
+      end
+      note($sformatf("channel 0: MODE HOLD in %0d of %0d frames after the jump, CH_L1 moved in %0d",
+                     held_reads, talk, held_moved));
+      check(held_moved == 0, "channel 0: CH_L1 changed across a held pass after the jump");
+      check(held_reads > 0, "channel 0: no held pass after the jump");
+
+      // End the double talk and measure the reconvergence
+      for (int c = 0; c < 2; c++) begin
+        plant = plant_of(c);
+        plant.set_near_kind(NearNone);
+        end_sample[c] = watch.count(c);
+        end_window[c] = watch.windows(c);
+      end
+      run_frames(recover, "reconverging after the double talk");
+      check_quiet("end");
+      for (int c = 0; c < 2; c++) begin
+        check(watch.held_changes(c, jump_sample[c], end_sample[c]) == 0, $sformatf(
+              "channel %0d: a held pass wrote coefficients during the double talk", c));
+        check_hangover(c, 1, watch.count(c), "echo jump");
+        reached = window_reaching(c, end_window[c] + 1, Reconverged);
+        note($sformatf("channel %0d ERLE per 10 ms from the end of the double talk, dB:%s", c,
+                       erle_trace(c, end_window[c], 40)));
+        note($sformatf(
+             "channel %0d: %0d EPC and %0d divergences after the jump, ERLE %.0f dB reached %0d ms after the double talk ended, %.1f dB in the last 100 ms",
+             c, watch.events(c, jump_sample[c], watch.count(c), 1'b0),
+             watch.events(c, jump_sample[c], watch.count(c), 1'b1), Reconverged,
+             (reached < 0) ? -1 : 10 * (reached - end_window[c]), last_erle(c, 10)));
+        check(reached >= 0, $sformatf(
+              "channel %0d did not reconverge to %.0f dB after the double talk", c, Reconverged));
+        for (int n = jump_sample[c]; n < watch.count(c); n++) begin
+          if (watch.samples[c][n].dt && (watch.samples[c][n].epc || watch.samples[c][n].diverge)) begin
+            fail($sformatf("channel %0d sample %0d: EPC or divergence declared on double talk", c, n));
+          end
+        end
+      end
+    endtask
+  endclass
+
+  // Echo-path change without double talk: reconvergence with MU alone, then with the raised step
+  class mh_tb_test_dtd_epc extends mh_tb_det_test;
+    localparam bit [31:0] SlowMu = 32'h0000_0800;
+    localparam bit [31:0] BoostEqual = 32'h0640_0800;
+    localparam bit [31:0] BoostOn = 32'h0640_8000;
+    int converge;
+    int measure;
+    int reach[2][2];
+    int epc_count[2][2];
+    int raised_count[2][2];
+
+    function new();
+      super.new("dtd_epc");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      converge = plusarg_int("CONVERGE", 1200);
+      measure = plusarg_int("MEASURE", 4000);
+      frames = 2 * (converge + measure + 200);
+      half_period();
+      set_watchdog(frames);
+    endfunction
+
+    // Converge on path A with MU 0.25, slow the step, jump to path B and measure
+    task trial(int index, bit [31:0] boost, string label);
+      mh_plant_channel plant;
+      bit [31:0] value;
+      int jump_sample[2];
+      int jump_window[2];
+      int found;
+
+      write_check(`MH_REG_EPC_BOOST, boost);
+      write_check(`MH_REG_MU, 32'h0000_4000);
+      for (int c = 0; c < 2; c++) begin
+        plant = plant_of(c);
+        if (plant == null) return;
+        plant.jump_path(32'(seed) * 7 + 32'(c) + 11);
+      end
+      run_frames(converge, {label, ", converging on path A"});
+      write_check(`MH_REG_MU, SlowMu);
+      run_frames(200, {label, ", MU 1/32"});
+      check_quiet({label, ", converged"});
+      for (int c = 0; c < 2; c++) begin
+        note($sformatf("%s: channel %0d ERLE %.1f dB on path A", label, c, last_erle(c, 10)));
+        check(last_erle(c, 10) >= Reconverged, $sformatf(
+              "%s: channel %0d did not converge on path A", label, c));
+        plant = plant_of(c);
+        plant.jump_path(32'(seed) * 7 + 32'(c) + 23);
+        jump_sample[c] = watch.count(c);
+        jump_window[c] = watch.windows(c);
+      end
+      run_frames(measure, {label, ", after the jump to path B"});
+      check_quiet({label, ", end"});
+      for (int c = 0; c < 2; c++) begin
+        found = window_reaching(c, jump_window[c] + 2, Reconverged);
+        reach[index][c] = (found < 0) ? -1 : 10 * (found - jump_window[c]);
+        epc_count[index][c] = watch.events(c, jump_sample[c], watch.count(c), 1'b0);
+        raised_count[index][c] = 0;
+        for (int n = jump_sample[c]; n < watch.count(c); n++) begin
+          if (watch.samples[c][n].mu_eff != SlowMu) raised_count[index][c]++;
+        end
+        note($sformatf("%s: channel %0d ERLE per 10 ms after the jump, dB:%s", label, c,
+                       erle_trace(c, jump_window[c], 50)));
+        note($sformatf(
+             "%s: channel %0d declared %0d EPC, %0d samples used the raised step, ERLE %.0f dB reached %0d ms after the jump",
+             label, c, epc_count[index][c], raised_count[index][c], Reconverged, reach[index][c]));
+      end
+      read(`MH_REG_EPC_COUNT, value);
+      note($sformatf("%s: EPC_COUNT %0d", label, value));
+    endtask
+
+    virtual task run();
+      bit [31:0] status;
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+      enable = 32'h03;
+      wideband = 32'h02;
+      plant_channel(0, FarWhite, 10.0, 1.0, -100.0);
+      plant_channel(1, FarWhite, 12.0, 2.0, -100.0);
+      start(0);
+
+      // MU_EPC equal to MU never raises the step, so the first trial runs on MU alone
+      trial(0, BoostEqual, "MU alone");
+      trial(1, BoostOn, "raised step");
+      frame_end(2);
+      read(`MH_REG_IRQ_STATUS, status);
+      check(status[`MH_IRQ_EPC], "IRQ_STATUS.EPC not set after the echo-path changes");
+
+      for (int c = 0; c < 2; c++) begin
+        note($sformatf(
+             "channel %0d (%s): %.0f dB reached %0d ms after the jump with MU alone, %0d ms with the raised step",
+             c, wideband[c] ? "wideband" : "narrowband", Reconverged, reach[0][c], reach[1][c]));
+        check(raised_count[0][c] == 0, $sformatf(
+              "channel %0d: the step was raised with MU_EPC equal to MU", c));
+        check(epc_count[1][c] > 0, $sformatf("channel %0d: no EPC declared after the jump", c));
+        check(raised_count[1][c] > 0, $sformatf("channel %0d: the raised step was never used", c));
+        check(reach[1][c] >= 0, $sformatf("channel %0d: no reconvergence with the raised step", c));
+        check(reach[1][c] >= 0 && (reach[0][c] < 0 || reach[1][c] < reach[0][c]), $sformatf(
+              "channel %0d: the raised step did not reconverge faster (%0d ms against %0d ms)", c,
+              reach[1][c], reach[0][c]));
+      end
+    endtask
+  endclass
+
+  // Divergence requests a clear that the first active pass performs
+  class mh_tb_test_dtd_diverge extends mh_tb_det_test;
+    int converge;
+    int hold;
+
+    function new();
+      super.new("dtd_diverge");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      converge = plusarg_int("CONVERGE", 1200);
+      hold = plusarg_int("HOLD", 40);
+      frames = converge + 100 + 2400 + hold + 2000;
+      half_period();
+      set_watchdog(frames);
+    endfunction
+
+    virtual task run();
+      mh_plant_channel plant;
+      bit [31:0] state;
+      bit [31:0] l1;
+      bit [31:0] value;
+      int jump_sample[2];
+      int diverge_sample[2];
+      int clear_sample[2];
+      int release_sample;
+      int expected;
+      int waited;
+      int reached;
+      int start_window;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+      enable = 32'h03;
+      wideband = 32'h02;
+      plant_channel(0, FarWhite, 10.0, 1.0, -100.0);
+      plant_channel(1, FarWhite, 12.0, 2.0, -100.0);
+      start(0);
+      run_frames(converge, "converging");
+      check_quiet("converged");
+
+      // A zero step still adapts and tracks but cannot follow, and EPC is held off, so an
+      // inverted path at half gain keeps ERLE near -9.5 dB until divergence is declared
+      write_check(`MH_REG_MU, 0);
+      write_check(`MH_REG_EPC_DETECT, 32'hFFFF_0600);
+      run_frames(100, "zero step");
+      for (int c = 0; c < 2; c++) begin
+        note($sformatf("channel %0d converged: ERLE %.1f dB", c, last_erle(c, 10)));
+        plant = plant_of(c);
+        if (plant == null) return;
+        plant.scale_path(-0.5);
+        jump_sample[c] = watch.count(c);
+        diverge_sample[c] = -1;
+      end
+
+      // Freeze channel 0 from the strobe after its divergence
+      waited = 0;
+      while (diverge_sample[0] < 0 && waited < 2400) begin
+        wait_frames(1);
+        waited++;
+        for (int c = 0; c < 2; c++) begin
+          for (int n = jump_sample[c]; diverge_sample[c] < 0 && n < watch.count(c); n++) begin
+            if (watch.samples[c][n].diverge) diverge_sample[c] = n;
+          end
+        end
+      end
+      if (diverge_sample[0] < 0) begin
+        fail("channel 0 never diverged after the inverted path");
+        return;
+      end
+      write(`MH_REG_CH_FREEZE, 32'h01);
+      note($sformatf("channel 0 diverged %.1f ms after the inversion, frozen for %0d frames",
+                     ms_of(0, diverge_sample[0] - jump_sample[0]), hold));
+      wait_frames(2);
+      for (int f = 0; f < hold; f++) begin
+        read_channel(0, state, l1);
+        check(state[`MH_STATE_CLEAR_PENDING] && mode_of(state) == `MH_MODE_HOLD_ZERO && l1 == 0,
+              $sformatf("frozen after divergence: CH_STATE %s CH_L1 %s, expected HOLD_ZERO, clear pending, zero L1",
+                        mh_tb_hex(state), mh_tb_hex(l1)));
+        wait_frames(1);
+      end
+      release_sample = watch.count(0);
+      write(`MH_REG_CH_FREEZE, 0);
+      write_check(`MH_REG_MU, 32'h0000_4000);
+      write_check(`MH_REG_EPC_DETECT, 32'h0190_0600);
+      wait_frames(2);
+      read_channel(0, state, l1);
+      check(mode_of(state) == `MH_MODE_CLEAR && !state[`MH_STATE_CLEAR_PENDING] && l1 == 0,
+            $sformatf("first pass after the release: CH_STATE %s CH_L1 %s, expected CLEAR",
+                      mh_tb_hex(state), mh_tb_hex(l1)));
+      start_window = watch.windows(0);
+      run_frames(2000, "reconverging after the clear");
+      check_quiet("end");
+
+      // The clear waits for the first pass that is neither frozen nor disabled
+      for (int c = 0; c < 2; c++) begin
+        clear_sample[c] = -1;
+        if (diverge_sample[c] < 0) begin
+          fail($sformatf("channel %0d never diverged", c));
+          continue;
+        end
+        for (int n = diverge_sample[c] + 1; n < watch.count(c); n++) begin
+          if (watch.samples[c][n].mode == ModeClear) begin
+            clear_sample[c] = n;
+            break;
+          end
+          check(watch.samples[c][n].mode == ModeHoldZero && watch.samples[c][n].l1 == 0, $sformatf(
+                "channel %0d sample %0d: mode %0d while the clear was pending", c, n,
+                watch.samples[c][n].mode));
+        end
+        check(clear_sample[c] > 0, $sformatf("channel %0d: divergence clear never performed", c));
+        expected = -1;
+        for (int n = (c == 0) ? release_sample : diverge_sample[c] + 1; n < watch.count(c); n++) begin
+          if (!watch.samples[c][n-1].dt && !watch.samples[c][n-1].missing &&
+              watch.samples[c][n-1].far_active) begin
+            expected = n;
+            break;
+          end
+        end
+        check(clear_sample[c] == expected, $sformatf(
+              "channel %0d: clear at sample %0d, the first active pass is %0d", c, clear_sample[c],
+              expected));
+        reached = window_reaching(c, (c == 0) ? start_window : 0, Reconverged);
+        note($sformatf(
+             "channel %0d: divergence %.1f ms after the inversion, clear %0d samples later, ERLE %.1f dB in the last 100 ms",
+             c, ms_of(c, diverge_sample[c] - jump_sample[c]), clear_sample[c] - diverge_sample[c],
+             last_erle(c, 10)));
+        check(last_erle(c, 10) >= Reconverged, $sformatf(
+              "channel %0d did not reconverge after the divergence clear", c));
+      end
+      read(`MH_REG_DIVERGE_COUNT, value);
+      check(value >= 2, $sformatf("DIVERGE_COUNT %0d after two divergences", value));
+      read(`MH_REG_IRQ_STATUS, value);
+      check(value[`MH_IRQ_DIVERGE], "IRQ_STATUS.DIVERGE not set");
+    endtask
+  endclass
+
+  // Full-scale clipped Sin under far-end silence writes nothing and declares nothing
+  class mh_tb_test_dtd_clipped_silent_far extends mh_tb_det_test;
+    int converge;
+    int silent;
+
+    function new();
+      super.new("dtd_clipped_silent_far");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      converge = plusarg_int("CONVERGE", 1200);
+      silent = plusarg_int("SILENT", 1600);
+      frames = converge + silent + 800;
+      half_period();
+      set_watchdog(frames);
+    endfunction
+
+    virtual task run();
+      mh_plant_channel plant;
+      bit [31:0] state;
+      bit [31:0] l1;
+      bit [31:0] erle_reg;
+      bit [31:0] held_l1;
+      bit [31:0] held_erle;
+      bit [31:0] epc_before;
+      bit [31:0] diverge_before;
+      bit [31:0] value;
+      bit inactive;
+      int start_sample[3];
+      int quiet_sample[3];
+      int clipped[3];
+      int wrong_sout[3];
+      int stray[3];
+      shortint held_model_erle;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+      enable = 32'h07;
+      wideband = 32'h02;
+      plant_channel(0, FarWhite, 10.0, 1.0, -100.0);
+      plant_channel(1, FarWhite, 12.0, 2.0, -100.0);
+      plant_channel(2, FarWhite, 6.0, 1.5, -100.0);
+      start(0);
+      run_frames(converge, "converging");
+      check_quiet("converged");
+      frame_end(2);
+      read(`MH_REG_EPC_COUNT, epc_before);
+      read(`MH_REG_DIVERGE_COUNT, diverge_before);
+
+      for (int c = 0; c < 3; c++) begin
+        note($sformatf("channel %0d converged: ERLE %.1f dB", c, last_erle(c, 10)));
+        plant = plant_of(c);
+        if (plant == null) return;
+        plant.set_far_kind(FarSilence);
+        plant.set_near_kind(NearClipped);
+        start_sample[c] = watch.count(c);
+      end
+
+      // Once FAR_ACTIVE drops, CH_L1 and CH_ERLE hold and DOUBLE_TALK stays clear
+      inactive = 1'b0;
+      for (int f = 1; f <= silent; f++) begin
+        wait_frames(1);
+        read_channel(0, state, l1);
+        read(channel_reg(0, `MH_REG_CH_ERLE), erle_reg);
+        if (inactive) begin
+          check(l1 == held_l1 && erle_reg == held_erle && mode_of(state) == `MH_MODE_HOLD &&
+                !state[`MH_STATE_DOUBLE_TALK] && !state[`MH_STATE_EPC], $sformatf(
+                "frame %0d of the silence: CH_STATE %s CH_L1 %s CH_ERLE %s, held %s and %s", f,
+                mh_tb_hex(state), mh_tb_hex(l1), mh_tb_hex(erle_reg), mh_tb_hex(held_l1),
+                mh_tb_hex(held_erle)));
+        end else if (!state[`MH_STATE_FAR_ACTIVE]) begin
+          inactive = 1'b1;
+          held_l1 = l1;
+          held_erle = erle_reg;
+          note($sformatf("channel 0: FAR_ACTIVE dropped in frame %0d, CH_L1 %s, CH_ERLE %s", f,
+                         mh_tb_hex(l1), mh_tb_hex(erle_reg)));
+        end
+        if (f % ProgressFrames == 0) note($sformatf("silence, %0d ms of %0d", f / 8, silent / 8));
+      end
+      check(inactive, "channel 0: FAR_ACTIVE never dropped");
+
+      // Far-end inactive passes hold, declare nothing and send Sin once the echo has left
+      for (int c = 0; c < 3; c++) begin
+        quiet_sample[c] = -1;
+        clipped[c] = 0;
+        wrong_sout[c] = 0;
+        stray[c] = 0;
+        for (int n = start_sample[c]; n < watch.count(c); n++) begin
+          if (quiet_sample[c] < 0 && !watch.samples[c][n].far_active) begin
+            quiet_sample[c] = n;
+            held_model_erle = watch.samples[c][n].erle;
+          end
+          if (quiet_sample[c] < 0) continue;
+          if (watch.samples[c][n].d == 16'sh7FFF || watch.samples[c][n].d == 16'sh8000) clipped[c]++;
+          if (n > quiet_sample[c] && (watch.samples[c][n].mode != ModeHold ||
+              watch.samples[c][n].dt || watch.samples[c][n].epc || watch.samples[c][n].diverge ||
+              watch.samples[c][n].erle != held_model_erle)) begin
+            stray[c]++;
+          end
+          if (n >= quiet_sample[c] + (wideband[c] ? env.max_taps : env.max_taps / 2) &&
+              watch.samples[c][n].sout != watch.samples[c][n].d) begin
+            wrong_sout[c]++;
+          end
+        end
+        note($sformatf(
+             "channel %0d: far end inactive %.1f ms into the silence, %0d clipped Sin samples, %0d passes off HOLD or with a detector event, %0d Sout samples not equal to Sin",
+             c, ms_of(c, quiet_sample[c] - start_sample[c]), clipped[c], stray[c], wrong_sout[c]));
+        check(quiet_sample[c] >= 0, $sformatf("channel %0d: far end never went inactive", c));
+        check(clipped[c] > 0, $sformatf("channel %0d: no full-scale Sin sample", c));
+        check(stray[c] == 0, $sformatf("channel %0d: a far-silent pass adapted or declared", c));
+        check(wrong_sout[c] == 0, $sformatf("channel %0d: Sout did not carry Sin", c));
+        check(watch.held_changes(c, start_sample[c], watch.count(c)) == 0, $sformatf(
+              "channel %0d: coefficients changed in a held pass", c));
+      end
+      frame_end(2);
+      read(`MH_REG_EPC_COUNT, value);
+      check(value == epc_before, $sformatf("EPC_COUNT moved from %0d to %0d under far-end silence",
+                                           epc_before, value));
+      read(`MH_REG_DIVERGE_COUNT, value);
+      check(value == diverge_before, "DIVERGE_COUNT moved under far-end silence");
+
+      // The held taps cancel at once when the far end returns
+      for (int c = 0; c < 3; c++) begin
+        plant = plant_of(c);
+        plant.set_near_kind(NearNone);
+        plant.set_far_kind(FarWhite);
+      end
+      run_frames(800, "far end back");
+      check_quiet("end");
+      for (int c = 0; c < 3; c++) begin
+        note($sformatf("channel %0d: ERLE %.1f dB over the last 50 ms with the far end back", c,
+                       last_erle(c, 5)));
+        check(last_erle(c, 5) >= Reconverged, $sformatf(
+              "channel %0d lost its coefficients under the clipped near end", c));
+      end
+    endtask
+  endclass
+
+  // Sin beats stop on converged channels while Rin goes on
+  class mh_tb_test_dtd_sin_gap extends mh_tb_det_test;
+    int converge;
+    int gap;
+
+    function new();
+      super.new("dtd_sin_gap");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      converge = plusarg_int("CONVERGE", 1200);
+      gap = plusarg_int("GAP", 2400);
+      frames = converge + gap + 400;
+      half_period();
+      set_watchdog(frames);
+    endfunction
+
+    virtual task run();
+      bit [31:0] diverge_before;
+      bit [31:0] value;
+      int gap_start[2];
+      int gap_end[2];
+      int return_window[2];
+      int gap_window[2];
+      int missing;
+      int off_hold;
+      int cleared;
+      real before;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+      enable = 32'h03;
+      wideband = 32'h02;
+      plant_channel(0, FarWhite, 10.0, 1.0, -100.0);
+      plant_channel(1, FarWhite, 12.0, 2.0, -100.0);
+      start(0);
+      run_frames(converge, "converging");
+      check_quiet("converged");
+      frame_end(1);
+      read(`MH_REG_DIVERGE_COUNT, diverge_before);
+
+      // The traffic for the coming frame is already placed, so the gap starts one frame later
+      env.traffic.drop_sin = 32'h03;
+      for (int c = 0; c < 2; c++) begin
+        gap_start[c] = watch.count(c) + (wideband[c] ? 2 : 1);
+        gap_window[c] = watch.windows(c);
+      end
+      run_frames(gap, "Sin beats missing");
+      env.traffic.drop_sin = 0;
+      for (int c = 0; c < 2; c++) gap_end[c] = watch.count(c) + (wideband[c] ? 2 : 1);
+      wait_frames(2);
+      for (int c = 0; c < 2; c++) return_window[c] = watch.windows(c);
+      run_frames(400, "Sin back");
+      check_quiet("end");
+
+      // Missing samples hold the taps and the detector, and the pass after one is frozen
+      for (int c = 0; c < 2; c++) begin
+        missing = 0;
+        off_hold = 0;
+        cleared = 0;
+        for (int n = gap_start[c]; n < watch.count(c); n++) begin
+          missing += watch.samples[c][n].missing;
+          if (watch.samples[c][n-1].missing && watch.samples[c][n].mode != ModeHold) off_hold++;
+          if (watch.samples[c][n].mode == ModeClear || watch.samples[c][n].clear_pending) cleared++;
+        end
+        before = watch.erle_over(c, gap_window[c] - 10, gap_window[c] - 1);
+        note($sformatf(
+             "channel %0d: %0d missing samples, ERLE %.1f dB before the gap, %.1f dB in the second 10 ms after Sin returned",
+             c, missing, before, watch.erle_over(c, return_window[c] + 1, return_window[c] + 1)));
+        check(missing == gap_end[c] - gap_start[c], $sformatf(
+              "channel %0d: %0d missing samples, expected %0d", c, missing,
+              gap_end[c] - gap_start[c]));
+        check(off_hold == 0, $sformatf("channel %0d: %0d passes after a missing sample not held", c,
+                                       off_hold));
+        check(cleared == 0, $sformatf("channel %0d: a clear was requested across the gap", c));
+        check(watch.events(c, gap_start[c], watch.count(c), 1'b1) == 0 &&
+              watch.events(c, gap_start[c], watch.count(c), 1'b0) == 0, $sformatf(
+              "channel %0d: divergence or EPC declared across the gap", c));
+        check(watch.held_changes(c, gap_start[c], watch.count(c)) == 0, $sformatf(
+              "channel %0d: a held pass wrote coefficients", c));
+        check(watch.erle_over(c, return_window[c] + 1, return_window[c] + 1) >= Reconverged,
+              $sformatf("channel %0d: ERLE not back within 10 ms of Sin returning", c));
+      end
+      read(`MH_REG_DIVERGE_COUNT, value);
+      check(value == diverge_before, "DIVERGE_COUNT moved across the Sin gap");
+    endtask
+  endclass
+
+  // One tone scenario of a channel
+  typedef struct {
+    int path;
+    real hz;
+    real dbfs;
+    real reversal_ms;
+    real duration_ms;
+    bit answer;
+    bit reversal;
+  } mh_tb_tone_case_t;
+
+  virtual class mh_tb_tone_test extends mh_tb_det_test;
+    mh_tb_tone_case_t cases[MaxChannels];
+    bit [31:0] masked;
+    int tone_start[MaxChannels];
+    int tone_end[MaxChannels];
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    function void tone_case(int channel, int path, real hz, real dbfs, real reversal_ms,
+                            real duration_ms, bit answer, bit reversal);
+      cases[channel] = '{path, hz, dbfs, reversal_ms, duration_ms, answer, reversal};
+      enable[channel] = 1'b1;
+      masked[channel] = 1'b0;
+    endfunction
+
+    // Wait until the tones will start at this sample of a 10 ms block of channel 0, which
+    // must be narrowband, so that every reversal falls at the same place in its block
+    task align_blocks(int phase);
+      while ((watch.count(0) + 1) % 80 != phase) wait_frames(1);
+    endtask
+
+    // Far end silent, tones on their paths from the next sample
+    task start_tones();
+      mh_plant_channel plant;
+      for (int c = 0; c < env.num_channels; c++) begin
+        if (!enable[c]) continue;
+        plant = plant_of(c);
+        if (plant == null) return;
+        plant.set_far_kind(FarSilence);
+        plant.start_tone(cases[c].path, cases[c].hz, cases[c].dbfs, cases[c].reversal_ms,
+                         cases[c].duration_ms);
+        tone_start[c] = watch.count(c) + (wideband[c] ? 2 : 1);
+        tone_end[c] = tone_start[c] + samples_of(c, cases[c].duration_ms);
+        note($sformatf(
+             "channel %0d (%s): %.0f Hz at %.1f dBm0 on %s for %.0f ms, reversals %s",
+             c, wideband[c] ? "wideband" : "narrowband", cases[c].hz, cases[c].dbfs + 3.14,
+             (cases[c].path == ToneRin) ? "Rin" : "Sin", cases[c].duration_ms,
+             (cases[c].reversal_ms > 0.0) ? $sformatf("every %.0f ms", cases[c].reversal_ms) : "none"));
+      end
+    endtask
+
+    // The flags the tone should raise, when, and the pass disable that follows
+    function void judge(int channel);
+      int answer_at;
+      int reversal_at;
+      int first_reversal;
+      int disabled_run;
+      int wrong_sout;
+      int unexpected;
+      answer_at = watch.first_set(channel, tone_start[channel], 1'b0);
+      reversal_at = watch.first_set(channel, tone_start[channel], 1'b1);
+      first_reversal = tone_start[channel] + samples_of(channel, cases[channel].reversal_ms);
+      note($sformatf("channel %0d: ANSWER at %.1f ms, REVERSAL at %.1f ms after the tone start",
+                     channel, (answer_at < 0) ? -1.0 : ms_of(channel, answer_at - tone_start[channel]),
+                     (reversal_at < 0) ? -1.0 : ms_of(channel, reversal_at - tone_start[channel])));
+      check((answer_at >= 0) == cases[channel].answer, $sformatf(
+            "channel %0d: ANSWER %s, expected %s", channel, (answer_at >= 0) ? "set" : "never set",
+            cases[channel].answer ? "set" : "never set"));
+      check((reversal_at >= 0) == cases[channel].reversal, $sformatf(
+            "channel %0d: REVERSAL %s, expected %s", channel,
+            (reversal_at >= 0) ? "set" : "never set", cases[channel].reversal ? "set" : "never set"));
+      if (answer_at >= 0 && cases[channel].answer) begin
+        check(ms_of(channel, answer_at - tone_start[channel]) <= 80.0, $sformatf(
+              "channel %0d: ANSWER %.1f ms after the tone start", channel,
+              ms_of(channel, answer_at - tone_start[channel])));
+      end
+      if (reversal_at >= 0 && cases[channel].reversal) begin
+        check(reversal_at >= first_reversal && ms_of(channel, reversal_at - first_reversal) <= 30.0,
+              $sformatf("channel %0d: REVERSAL %.1f ms after the first reversal", channel,
+                        ms_of(channel, reversal_at - first_reversal)));
+      end
+
+      // Disabled passes follow REVERSAL, and Sout is Sin once the crossfade is over
+      disabled_run = 0;
+      wrong_sout = 0;
+      unexpected = 0;
+      for (int n = tone_start[channel]; n < watch.count(channel); n++) begin
+        if (watch.samples[channel][n].disabled != watch.samples[channel][n-1].reversal) unexpected++;
+        disabled_run = watch.samples[channel][n].disabled ? disabled_run + 1 : 0;
+        if (disabled_run > FadeSamples && watch.samples[channel][n].sout != watch.samples[channel][n].d)
+        begin
+          wrong_sout++;
+        end
+      end
+      if (masked[channel]) unexpected = 0;
+      check(unexpected == 0, $sformatf(
+            "channel %0d: %0d passes whose disable does not follow REVERSAL", channel, unexpected));
+      check(wrong_sout == 0, $sformatf(
+            "channel %0d: %0d disabled samples with Sout not equal to Sin", channel, wrong_sout));
+    endfunction
+
+    // Release between 25 and 27 blocks after the end of the tone
+    function void judge_release(int channel);
+      int last;
+      real delay;
+      last = -1;
+      for (int n = tone_start[channel]; n < watch.count(channel); n++) begin
+        if (watch.samples[channel][n].answer || watch.samples[channel][n].reversal) last = n;
+      end
+      if (last < 0) return;
+      delay = ms_of(channel, last + 1 - tone_end[channel]);
+      note($sformatf("channel %0d: released %.1f ms after the end of the tone", channel, delay));
+      check(last + 1 < watch.count(channel), $sformatf("channel %0d was never released", channel));
+      check(delay > 250.0 && delay <= 270.0, $sformatf(
+            "channel %0d: release %.1f ms after the tone, expected 25 to 27 quiet blocks", channel,
+            delay));
+    endfunction
+
+    task read_tones();
+      bit [31:0] value;
+      for (int c = 0; c < env.num_channels; c++) begin
+        if (enable[c]) read(channel_reg(c, `MH_REG_CH_TONE), value);
+      end
+    endtask
+  endclass
+
+  // Answer tone with and without reversals on Rin and Sin, narrowband and wideband
+  class mh_tb_test_tone_detect extends mh_tb_tone_test;
+    function new();
+      super.new("tone_detect");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = frames_of(plusarg_int("TONE_MS", 700) + 400) + 180;
+      period_for(6);
+      set_watchdog(frames);
+    endfunction
+
+    virtual task run();
+      bit [31:0] value;
+      int tone_ms;
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+      tone_ms = plusarg_int("TONE_MS", 700);
+      enable = 0;
+      wideband = 32'h0C;
+      tone_case(0, ToneRin, AnswerHz, AnswerLevelDbfs, 0.0, tone_ms, 1'b1, 1'b0);
+      tone_case(1, ToneRin, AnswerHz, AnswerLevelDbfs, ReversalMs, tone_ms, 1'b1, 1'b1);
+      tone_case(2, ToneSin, AnswerHz, AnswerLevelDbfs, 0.0, tone_ms, 1'b1, 1'b0);
+      tone_case(3, ToneSin, AnswerHz, AnswerLevelDbfs, ReversalMs, tone_ms, 1'b1, 1'b1);
+      for (int c = 0; c < 4; c++) plant_channel(c, FarWhite, 10.0, 1.0, -100.0);
+      start(enable);
+      run_frames(100, "far end before the tone");
+      align_blocks(40);
+      start_tones();
+
+      for (int f = 1; f <= frames_of(tone_ms + 350); f++) begin
+        wait_frames(1);
+        if (f % 400 == 0) begin
+          read_tones();
+          note($sformatf("tone, %0d ms", f / 8));
+        end
+      end
+      check_quiet("end");
+      for (int c = 0; c < 4; c++) begin
+        judge(c);
+        judge_release(c);
+      end
+      read(`MH_REG_IRQ_STATUS, value);
+      check(value[`MH_IRQ_TONE_ANSWER] && value[`MH_IRQ_TONE_REVERSAL], $sformatf(
+            "IRQ_STATUS %s, expected TONE_ANSWER and TONE_REVERSAL", mh_tb_hex(value)));
+    endtask
+  endclass
+
+  // Tones off frequency, too short, too weak or with reversals outside the window
+  class mh_tb_test_tone_reject extends mh_tb_tone_test;
+    function new();
+      super.new("tone_reject");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = frames_of(900) + 100;
+      period_for(7);
+      set_watchdog(frames);
+    endfunction
+
+    virtual task run();
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+      enable = 0;
+      wideband = 32'h20;
+      tone_case(0, ToneRin, 2250.0, AnswerLevelDbfs, 0.0, 800.0, 1'b0, 1'b0);
+      tone_case(1, ToneSin, AnswerHz, -43.14, 0.0, 800.0, 1'b0, 1'b0);
+      tone_case(2, ToneRin, AnswerHz, AnswerLevelDbfs, 0.0, 25.0, 1'b0, 1'b0);
+      tone_case(3, ToneRin, AnswerHz, AnswerLevelDbfs, 300.0, 800.0, 1'b1, 1'b0);
+      tone_case(4, ToneSin, AnswerHz, AnswerLevelDbfs, 600.0, 800.0, 1'b1, 1'b0);
+      tone_case(5, ToneRin, 1950.0, AnswerLevelDbfs, 0.0, 800.0, 1'b0, 1'b0);
+      for (int c = 0; c < 6; c++) plant_channel(c, FarWhite, 10.0, 1.0, -100.0);
+      start(enable);
+      run_frames(100, "far end before the tone");
+      start_tones();
+      for (int f = 1; f <= frames_of(850); f++) begin
+        wait_frames(1);
+        if (f % 400 == 0) begin
+          read_tones();
+          note($sformatf("tone, %0d ms", f / 8));
+        end
+      end
+      check_quiet("end");
+      for (int c = 0; c < 6; c++) judge(c);
+    endtask
+  endclass
+
+  // Release timing, CH_TONE_ENABLE cleared under a reversal, CH_CLEAR during the disable
+  class mh_tb_test_tone_release extends mh_tb_tone_test;
+    localparam int Cleared = 0;
+    localparam int Unmasked = 3;
+    int converge;
+
+    function new();
+      super.new("tone_release");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      converge = plusarg_int("CONVERGE", 1000);
+      frames = converge + frames_of(700 + 400) + 880;
+      period_for(6);
+      set_watchdog(frames);
+    endfunction
+
+    virtual task run();
+      mh_plant_channel plant;
+      bit [31:0] state;
+      bit [31:0] l1;
+      bit [31:0] value;
+      int clear_sample;
+      int unmask_sample;
+      int first_active;
+      int reach;
+      int window_mark;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+      enable = 0;
+      wideband = 32'h06;
+      tone_case(Cleared, ToneSin, AnswerHz, AnswerLevelDbfs, ReversalMs, 700.0, 1'b1, 1'b1);
+      tone_case(1, ToneRin, AnswerHz, AnswerLevelDbfs, ReversalMs, 700.0, 1'b1, 1'b1);
+      tone_case(2, ToneRin, AnswerHz, AnswerLevelDbfs, 0.0, 700.0, 1'b1, 1'b0);
+      tone_case(Unmasked, ToneRin, AnswerHz, AnswerLevelDbfs, ReversalMs, 700.0, 1'b1, 1'b1);
+      for (int c = 0; c < 4; c++) plant_channel(c, FarWhite, 10.0, 1.0, -100.0);
+      start(enable);
+      run_frames(converge, "converging before the tone");
+      check_quiet("converged");
+      align_blocks(0);
+      start_tones();
+      run_frames(frames_of(560), "tone");
+      check_quiet("after the first reversal");
+      wait_frames(1);
+      for (int c = 0; c < 4; c++) begin
+        read(channel_reg(c, `MH_REG_CH_TONE), value);
+        check(value[1] == cases[c].reversal, $sformatf(
+              "channel %0d: CH_TONE %s 90 ms after the first reversal", c, mh_tb_hex(value)));
+      end
+
+      // Clear channel 0 while disabled and take channel 3 out of the tone disabler
+      clear_sample = watch.count(Cleared);
+      unmask_sample = watch.count(Unmasked);
+      write(`MH_REG_CH_CLEAR, 32'(1 << Cleared));
+      write(`MH_REG_CH_TONE_ENABLE, enable & ~(32'h1 << Unmasked));
+      masked[Unmasked] = 1'b1;
+      wait_frames(2);
+      read_channel(Cleared, state, l1);
+      check(state[`MH_STATE_CLEAR_PENDING] && state[`MH_STATE_DISABLED] &&
+            mode_of(state) == `MH_MODE_HOLD_ZERO && l1 == 0, $sformatf(
+            "channel %0d after CH_CLEAR under the tone: CH_STATE %s CH_L1 %s", Cleared,
+            mh_tb_hex(state), mh_tb_hex(l1)));
+      read(channel_reg(Unmasked, `MH_REG_CH_STATE), state);
+      read(channel_reg(Unmasked, `MH_REG_CH_TONE), value);
+      check(!state[`MH_STATE_DISABLED] && value == 0, $sformatf(
+            "channel %0d after CH_TONE_ENABLE cleared: CH_STATE %s CH_TONE %s", Unmasked,
+            mh_tb_hex(state), mh_tb_hex(value)));
+      check(watch.samples[Unmasked][unmask_sample].disabled == 0 &&
+            watch.samples[Unmasked][unmask_sample].answer == 0 &&
+            watch.samples[Unmasked][unmask_sample-1].disabled == 1, $sformatf(
+            "channel %0d: the disable did not end at the strobe that cleared CH_TONE_ENABLE",
+            Unmasked));
+
+      // Let the tones end and the channels release, far end still silent
+      run_frames(frames_of(140 + 300), "tone end and release");
+      check_quiet("released");
+      read_channel(Cleared, state, l1);
+      check(state[`MH_STATE_CLEAR_PENDING] && mode_of(state) == `MH_MODE_HOLD_ZERO &&
+            !state[`MH_STATE_DISABLED], $sformatf(
+            "channel %0d released under far-end silence: CH_STATE %s, expected HOLD_ZERO pending",
+            Cleared, mh_tb_hex(state)));
+      for (int c = 0; c < 3; c++) judge_release(c);
+      for (int c = 0; c < 4; c++) judge(c);
+
+      // The far end returns, and its first active pass performs the clear
+      for (int c = 0; c < 3; c++) begin
+        plant = plant_of(c);
+        plant.set_far_kind(FarWhite);
+      end
+      window_mark = watch.windows(Cleared);
+      run_frames(800, "far end back");
+      check_quiet("end");
+      first_active = -1;
+      for (int n = clear_sample; n < watch.count(Cleared); n++) begin
+        if (watch.samples[Cleared][n].mode == ModeHoldZero) continue;
+        first_active = n;
+        break;
+      end
+      check(first_active > 0 && watch.samples[Cleared][first_active].mode == ModeClear, $sformatf(
+            "channel %0d: first pass after the disable and the silence has mode %0d, expected CLEAR",
+            Cleared, (first_active > 0) ? watch.samples[Cleared][first_active].mode : -1));
+      check(watch.held_changes(Cleared, tone_start[Cleared], watch.count(Cleared)) == 0, $sformatf(
+            "channel %0d: a held pass wrote coefficients", Cleared));
+      reach = window_reaching(Cleared, window_mark, Reconverged);
+      note($sformatf(
+           "channel %0d: clear performed %.1f ms after the command, ERLE %.0f dB %0d ms after the far end returned",
+           Cleared, ms_of(Cleared, first_active - clear_sample), Reconverged,
+           (reach < 0) ? -1 : 10 * (reach - window_mark)));
+      check(reach >= 0, $sformatf("channel %0d did not reconverge after the clear", Cleared));
+    endtask
+  endclass
+
+  function automatic mh_tb_test mh_tb_det_create_test(string name);
+    case (name)
+      "dtd_double_talk": begin
+        mh_tb_test_dtd_double_talk test;
+        test = new();
+        return test;
+      end
+      "dtd_echo_jump": begin
+        mh_tb_test_dtd_echo_jump test;
+        test = new();
+        return test;
+      end
+      "dtd_epc": begin
+        mh_tb_test_dtd_epc test;
+        test = new();
+        return test;
+      end
+      "dtd_diverge": begin
+        mh_tb_test_dtd_diverge test;
+        test = new();
+        return test;
+      end
+      "dtd_sin_gap": begin
+        mh_tb_test_dtd_sin_gap test;
+        test = new();
+        return test;
+      end
+      "dtd_clipped_silent_far": begin
+        mh_tb_test_dtd_clipped_silent_far test;
+        test = new();
+        return test;
+      end
+      "tone_detect": begin
+        mh_tb_test_tone_detect test;
+        test = new();
+        return test;
+      end
+      "tone_reject": begin
+        mh_tb_test_tone_reject test;
+        test = new();
+        return test;
+      end
+      "tone_release": begin
+        mh_tb_test_tone_release test;
+        test = new();
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
