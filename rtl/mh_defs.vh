@@ -33,6 +33,20 @@
 `define MH_MODE_HOLD 2'd2
 `define MH_MODE_HOLD_ZERO 2'd3
 
+// Nonlinear processor fields and context words
+`define MH_NLP_ORDER 6
+`define MH_NLP_ACF_W 40
+`define MH_NLP_COUNT_W 8
+`define MH_NLP_POWER_W 37
+`define MH_NLP_LFSR_W 32
+`define MH_NLP_COEF_W 21
+`define MH_NLP_GAIN_W 19
+`define MH_NLP_WEIGHT_W 17
+`define MH_NLP_WORD_W 64
+`define MH_NLP_WORD_IDX_W 4
+`define MH_NLP_STEP_W 5
+`define MH_NLP_STAT_W 2
+
 // Register addresses
 `define MH_REG_ID 12'h000
 `define MH_REG_CONFIG 12'h004
@@ -166,5 +180,20 @@
 `define MH_MASK_TONE_ROT_WB 32'hFFFF_FFFF
 `define MH_MASK_TONE_RELEASE 32'h0000_FFFF
 `define MH_MASK_TONE_SINE 32'hFFFF_FFFF
+
+// Double-talk detector datapath
+`define MH_DTD_POWER_W 47
+`define MH_DTD_PRODUCT_W 32
+`define MH_DTD_SHIFT_W 4
+`define MH_DTD_MANT_W 16
+`define MH_DTD_LEAD_W 6
+`define MH_DTD_LG_W 16
+`define MH_DTD_WORD_W 48
+`define MH_DTD_WORDS 8
+`define MH_DTD_STAT_W 32
+
+// Tone disabler sequence and context word
+`define MH_TONE_STEP_W 6
+`define MH_TONE_WORD_W 48
 
 `endif

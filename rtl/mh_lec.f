@@ -8,10 +8,17 @@ rtl/mh_recip_seed.v
 rtl/mh_recip.v
 rtl/mh_norm_step.v
 rtl/mh_norm.v
+rtl/mh_dtd_leak.v
+rtl/mh_dtd_mant.v
+rtl/mh_dtd.v
 rtl/mh_frame_in.v
 rtl/mh_frame_seq.v
 rtl/mh_frame_out.v
 rtl/mh_frame.v
+rtl/mh_tone_path.v
+rtl/mh_tone.v
+rtl/mh_nlp_path.v
+rtl/mh_nlp.v
 rtl/mh_regs_chan.v
 rtl/mh_regs_tail.v
 rtl/mh_regs.v

@@ -157,6 +157,33 @@ module mh_lec #(
   wire [                31:0] stat_l1;
   wire [     `MH_STATE_W-1:0] stat_state;
 
+  // Double-talk detector
+  wire                        dtd_idle;
+  wire                        dtd_done;
+  wire [                31:0] dtd_freeze;
+  wire [                31:0] dtd_boost;
+  wire                        dtd_clear_valid;
+  wire [        `MH_CH_W-1:0] dtd_clear_channel;
+  wire                        norm_far_valid;
+  wire                        norm_far_active;
+
+  wire                        dtd_epc;
+  wire                        dtd_diverge;
+  wire                        dtd_stat_valid;
+  wire [        `MH_CH_W-1:0] dtd_stat_channel;
+  wire [      `MH_ERLE_W-1:0] dtd_stat_erle;
+
+  // Tone disabler
+  wire                        tone_idle;
+  wire                        tone_done;
+  wire [                31:0] tone_disable;
+  wire [                31:0] tone_nlp_off;
+  wire                        tone_answer;
+  wire                        tone_reversal;
+  wire                        tone_stat_valid;
+  wire [        `MH_CH_W-1:0] tone_stat_channel;
+  wire [`MH_TONE_STATE_W-1:0] tone_stat_tone;
+
   // Low-priority reciprocal port, reserved for the comfort-noise refit
   wire                        lp_recip_ready;
   wire                        lp_recip_valid;
@@ -204,6 +231,7 @@ module mh_lec #(
       .sout_wr_channel(rec_channel),
       .sout_wr_subframe(rec_subframe),
       .sout_wr_data(rec_sout),
+      .nlp_busy(1'b0),
       .frame_accept(frame_accept),
       .frame_reject(frame_reject),
       .frame_load_valid(frame_load_valid),
@@ -315,6 +343,7 @@ module mh_lec #(
       .cfg_delta(cfg_delta),
       .cfg_eps(cfg_eps),
       .cfg_far_floor(cfg_far_floor),
+      .cfg_epc_boost(cfg_epc_boost),
       .job_valid(job_valid),
       .job_channel(job_channel),
       .step_a(step_a),
@@ -336,6 +365,18 @@ module mh_lec #(
       .rec_missing(rec_missing),
       .rec_mode(rec_mode),
       .rec_disable(rec_disable),
+      .dtd_idle(dtd_idle),
+      .tone_idle(tone_idle),
+      .nlp_idle(1'b1),
+      .dtd_done(dtd_done),
+      .tone_done(tone_done),
+      .dtd_freeze(dtd_freeze),
+      .dtd_boost(dtd_boost),
+      .dtd_clear_valid(dtd_clear_valid),
+      .dtd_clear_channel(dtd_clear_channel),
+      .tone_disable(tone_disable),
+      .norm_far_valid(norm_far_valid),
+      .norm_far_active(norm_far_active),
       .lp_recip_req(1'b0),
       .lp_recip_in({`MH_RECIP_IN_W{1'b0}}),
       .lp_recip_ready(lp_recip_ready),
@@ -347,6 +388,72 @@ module mh_lec #(
       .stat_power(stat_power),
       .stat_l1(stat_l1),
       .stat_state(stat_state)
+  );
+
+  mh_dtd #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_dtd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chan_restart(chan_restart),
+      .rec_taken(rec_taken),
+      .rec_channel(rec_channel),
+      .rec_rin(rec_rin),
+      .rec_sin(rec_sin),
+      .rec_y(rec_y),
+      .rec_e(rec_e),
+      .rec_max_abs(rec_max_abs),
+      .rec_missing(rec_missing),
+      .rec_mode(rec_mode),
+      .norm_far_valid(norm_far_valid),
+      .norm_far_active(norm_far_active),
+      .cfg_dtd_geigel(cfg_dtd_geigel),
+      .cfg_dtd_ncc(cfg_dtd_ncc),
+      .cfg_epc_detect(cfg_epc_detect),
+      .cfg_epc_boost(cfg_epc_boost),
+      .cfg_diverge(cfg_diverge),
+      .dtd_idle(dtd_idle),
+      .dtd_done(dtd_done),
+      .dtd_freeze(dtd_freeze),
+      .dtd_boost(dtd_boost),
+      .dtd_clear_valid(dtd_clear_valid),
+      .dtd_clear_channel(dtd_clear_channel),
+      .dtd_epc(dtd_epc),
+      .dtd_diverge(dtd_diverge),
+      .dtd_stat_valid(dtd_stat_valid),
+      .dtd_stat_channel(dtd_stat_channel),
+      .dtd_stat_erle(dtd_stat_erle)
+  );
+
+  mh_tone #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_tone (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chan_restart(chan_restart),
+      .rec_taken(rec_taken),
+      .rec_channel(rec_channel),
+      .rec_wideband(rec_wideband),
+      .rec_rin(rec_rin),
+      .rec_sin(rec_sin),
+      .cfg_tone_enable(cfg_tone_enable),
+      .cfg_tone_coef(cfg_tone_coef),
+      .cfg_tone_block(cfg_tone_block),
+      .cfg_tone_level(cfg_tone_level),
+      .cfg_tone_timing(cfg_tone_timing),
+      .cfg_tone_rot_nb(cfg_tone_rot_nb),
+      .cfg_tone_rot_wb(cfg_tone_rot_wb),
+      .cfg_tone_release(cfg_tone_release),
+      .cfg_tone_sine(cfg_tone_sine),
+      .tone_idle(tone_idle),
+      .tone_done(tone_done),
+      .tone_disable(tone_disable),
+      .tone_nlp_off(tone_nlp_off),
+      .tone_answer(tone_answer),
+      .tone_reversal(tone_reversal),
+      .tone_stat_valid(tone_stat_valid),
+      .tone_stat_channel(tone_stat_channel),
+      .tone_stat_tone(tone_stat_tone)
   );
 
   mh_regs #(
@@ -389,16 +496,16 @@ module mh_lec #(
       .stat_power(stat_power),
       .stat_l1(stat_l1),
       .stat_state(stat_state),
-      .dtd_epc(1'b0),
-      .dtd_diverge(1'b0),
-      .dtd_stat_valid(1'b0),
-      .dtd_stat_channel({`MH_CH_W{1'b0}}),
-      .dtd_stat_erle({`MH_ERLE_W{1'b0}}),
-      .tone_answer(1'b0),
-      .tone_reversal(1'b0),
-      .tone_stat_valid(1'b0),
-      .tone_stat_channel({`MH_CH_W{1'b0}}),
-      .tone_stat_tone({`MH_TONE_STATE_W{1'b0}}),
+      .dtd_epc(dtd_epc),
+      .dtd_diverge(dtd_diverge),
+      .dtd_stat_valid(dtd_stat_valid),
+      .dtd_stat_channel(dtd_stat_channel),
+      .dtd_stat_erle(dtd_stat_erle),
+      .tone_answer(tone_answer),
+      .tone_reversal(tone_reversal),
+      .tone_stat_valid(tone_stat_valid),
+      .tone_stat_channel(tone_stat_channel),
+      .tone_stat_tone(tone_stat_tone),
       .nlp_stat_valid(1'b0),
       .nlp_stat_channel({`MH_CH_W{1'b0}}),
       .nlp_stat_state({`MH_NLP_STATE_W{1'b0}}),

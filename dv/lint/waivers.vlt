@@ -1,14 +1,16 @@
 `verilator_config
 
-// The record's d(n), y(n) and max |x| fields feed the double-talk detector and the
-// nonlinear processor, which this release does not contain
-lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'rec_sin'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'rec_y'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'rec_max_abs'*"
+// Each unit takes only its own fields of the shared detector registers: mh_norm
+// reads MU_EPC of EPC_BOOST, mh_dtd reads its TIME, and DTD_NCC has no field
+// above bit 23
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_norm.v" -match "*'cfg_epc_boost'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_dtd.v" -match "*'cfg_epc_boost'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_dtd.v" -match "*'cfg_dtd_ncc'*"
 
-// The detector, tone and NLP configuration has no reader until those units are
-// instantiated
-lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'cfg_*"
+// The NLP configuration and the tone disabler's NLP switch have no reader until
+// the nonlinear processor is instantiated
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'cfg_nlp_*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'tone_nlp_off'*"
 
 // The low-priority reciprocal port serves the comfort-noise refit, which this release
 // does not contain, so its results have no reader yet
@@ -18,3 +20,9 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'lp_recip_*"
 // 39-bit word, so the padding bits are never read
 lint_off -rule UNUSEDSIGNAL -file "rtl/asap7/mh_ram_sp.v" -match "*'addr_wide'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/asap7/mh_ram_sp.v" -match "*'selected'*"
+
+// The tone disabler takes whole TONE_BLOCK, TONE_TIMING and TONE_RELEASE registers,
+// whose upper bits hold no field
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_tone.v" -match "*'cfg_tone_block'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_tone.v" -match "*'cfg_tone_timing'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_tone.v" -match "*'cfg_tone_release'*"
