@@ -928,7 +928,7 @@ package mh_tb_det_tests_pkg;
       int missing;
       int off_hold;
       int cleared;
-      real before;
+      real erle_before;
 
       if (!require_sizes(8, 64, 32, 64)) return;
       wait_reset_done();
@@ -966,10 +966,10 @@ package mh_tb_det_tests_pkg;
           if (watch.samples[c][n-1].missing && watch.samples[c][n].mode != ModeHold) off_hold++;
           if (watch.samples[c][n].mode == ModeClear || watch.samples[c][n].clear_pending) cleared++;
         end
-        before = watch.erle_over(c, gap_window[c] - 10, gap_window[c] - 1);
+        erle_before = watch.erle_over(c, gap_window[c] - 10, gap_window[c] - 1);
         note($sformatf(
              "channel %0d: %0d missing samples, ERLE %.1f dB before the gap, %.1f dB in the second 10 ms after Sin returned",
-             c, missing, before, watch.erle_over(c, return_window[c] + 1, return_window[c] + 1)));
+             c, missing, erle_before, watch.erle_over(c, return_window[c] + 1, return_window[c] + 1)));
         check(missing == gap_end[c] - gap_start[c], $sformatf(
               "channel %0d: %0d missing samples, expected %0d", c, missing,
               gap_end[c] - gap_start[c]));
