@@ -56,6 +56,8 @@ package mh_ref_pkg;
   } mh_ref_cfg_t;
 
   typedef struct {
+    shortint x;
+    shortint d;
     shortint y;
     shortint e;
     shortint sout;
@@ -459,6 +461,8 @@ package mh_ref_pkg;
       sout = rec_sout;
 
       // Report
+      r.x = x;
+      r.d = d;
       r.y = y;
       r.e = e;
       r.sout = sout;

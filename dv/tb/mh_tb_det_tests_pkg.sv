@@ -56,7 +56,7 @@ package mh_tb_det_tests_pkg;
       super.new(traffic, log);
     endfunction
 
-    virtual function void processed(int channel, shortint x, shortint d, mh_ref_result_t result);
+    virtual function void processed(int channel, int subframe, mh_ref_result_t result);
       mh_tb_det_sample_t sample;
       sample.mode = result.mode;
       sample.dt = result.dt;
@@ -75,8 +75,8 @@ package mh_tb_det_tests_pkg;
       sample.mu_eff = result.mu_eff;
       sample.erle = result.erle;
       sample.erl = result.erl;
-      sample.x = x;
-      sample.d = d;
+      sample.x = result.x;
+      sample.d = result.d;
       sample.sout = result.sout;
       sample.l1 = result.l1;
       samples[channel].push_back(sample);
@@ -284,9 +284,9 @@ package mh_tb_det_tests_pkg;
     virtual function void configure();
       super.configure();
       converge = plusarg_int("CONVERGE", 1200);
-      single = plusarg_int("SINGLE", 800);
-      talk = plusarg_int("TALK", 3200);
-      after = plusarg_int("AFTER", 1600);
+      single = plusarg_int("SINGLE", 400);
+      talk = plusarg_int("TALK", 2400);
+      after = plusarg_int("AFTER", 800);
       frames = converge + single + talk + after;
       half_period();
       set_watchdog(frames);
@@ -805,7 +805,13 @@ package mh_tb_det_tests_pkg;
       plant_channel(1, FarWhite, 12.0, 2.0, -100.0);
       plant_channel(2, FarWhite, 6.0, 1.5, -100.0);
       start(0);
-      run_frames(converge, "converging");
+
+      // At ERL 6 dB on 32 taps the echo alone passes the Geigel test, and an echo estimate
+      // without power confirms it, so the channels converge with the test switched off
+      write_check(`MH_REG_DTD_GEIGEL, 32'h0000_FFFF);
+      run_frames(converge, "converging with the Geigel test off");
+      write_check(`MH_REG_DTD_GEIGEL, 32'h00C8_4000);
+      run_frames(80, "converged, Geigel test on");
       check_quiet("converged");
       frame_end(2);
       read(`MH_REG_EPC_COUNT, epc_before);

@@ -900,7 +900,8 @@ package mh_tb_pkg;
                                     longint cycle);
     endfunction
 
-    virtual function void processed(int channel, shortint x, shortint d, mh_ref_result_t result);
+    // Model result of every processed sample, in job order
+    virtual function void processed(int channel, int subframe, mh_ref_result_t result);
     endfunction
   endclass
 
@@ -1092,7 +1093,7 @@ package mh_tb_pkg;
           if (missing) regs.underrun_event(c);
           channel_model[c].process(x, d, missing, freeze[c], bypass[c], cfg, result);
           regs.detector_events(result);
-          if (observer != null) observer.processed(c, x, d, result);
+          if (observer != null) observer.processed(c, s, result);
           if (result.mode < 0 || result.mode > 3) begin
             log.error($sformatf("reference model returned mode %0d", result.mode));
           end
