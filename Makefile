@@ -12,11 +12,14 @@ RTL_SRC := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_F))
 WAIVERS := dv/lint/waivers.vlt
 
 RTL_DIR ?= rtl
-TB_SRC := dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_pkg.sv dv/tb/mh_plant_pkg.sv dv/tb/mh_tb_pkg.sv \
+TB_SRC := dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv dv/tb/mh_plant_pkg.sv dv/tb/mh_tb_pkg.sv \
 	dv/tb/mh_tb_tests_pkg.sv dv/tb/mh_lec_tb.sv
 CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 UNIT_RTL := $(addprefix $(RTL_DIR)/,mh_ram_sp.v mh_mem.v mh_filt_lane.v mh_filt_acc.v mh_filt.v)
 UNIT_CHECKERS := dv/checkers/mh_filt_sva.sv dv/checkers/mh_mem_sva.sv
+NLP_RTL := $(addprefix $(RTL_DIR)/,mh_ram_sp.v mh_nlp_refit.v mh_nlp_path.v mh_nlp.v)
+NLP_TB := dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv dv/unit/mh_nlp_tb.sv
+NLP_CHECKERS := $(sort $(wildcard dv/checkers/mh_nlp*_sva.sv))
 SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O2 -MAKEFLAGS OPT_FAST=-O2
 RUN_FLAGS := +verilator+rand+reset+2
@@ -32,12 +35,15 @@ CONFIG_small := -GNUM_CHANNELS=2 -GMAX_TAPS=8 -GSLOT_FIRST=4 -GSLOT_PITCH=2
 CONFIG_erle := -GNUM_CHANNELS=4 -GMAX_TAPS=1024 -GSLOT_FIRST=64 -GSLOT_PITCH=16
 CONFIG_unit := -GNUM_CHANNELS=32 -GMAX_TAPS=1024
 CONFIG_unitsmall := -GNUM_CHANNELS=2 -GMAX_TAPS=8
+CONFIG_nlp := -GNUM_CHANNELS=4 -GMAX_TAPS=16
+CONFIG_nlpwide := -GNUM_CHANNELS=32 -GMAX_TAPS=8
 
 # Tests as name@config, each run with seed 1 unless a seed follows
 TESTS := \
 	slot_2000@ship erle@erle pulse_far_end@erle \
 	selftest@model \
 	filt_mem@unit filt_mem@unitsmall \
+	nlp@nlp nlp@nlp:2 nlp@nlpwide \
 	basic@mid random_traffic@mid random_traffic@mid:2 random_traffic@mid:3 \
 	reset_mid_traffic@mid reset_mid_traffic@mid:2 reset_mid_traffic@mid:3 enable_disable@mid \
 	strobe_edge_beats@mid strobe_edge_beats@mid:2 \
@@ -87,15 +93,22 @@ $(BUILD)/unit_%/sim: $(UNIT_RTL) dv/unit/mh_filt_mem_tb.sv $(UNIT_CHECKERS) $(CO
 		$(UNIT_RTL) $(UNIT_CHECKERS) $(CONFIG_$*) --Mdir $(BUILD)/unit_$* -o sim \
 		> $(BUILD)/unit_$*.build.log 2>&1 || { tail -30 $(BUILD)/unit_$*.build.log; exit 1; }
 
-$(BUILD)/model_selftest/sim: dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_pkg.sv dv/tb/mh_ref_selftest.sv rtl/mh_defs.vh
+$(BUILD)/nlpunit_%/sim: $(NLP_RTL) $(NLP_TB) $(NLP_CHECKERS) $(COV_VLT)
+	@echo "build: NLP unit testbench $*"
+	@mkdir -p $(BUILD)
+	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --top-module mh_nlp_tb -I$(RTL_DIR) $(NLP_TB) \
+		$(NLP_RTL) $(NLP_CHECKERS) $(CONFIG_$*) --Mdir $(BUILD)/nlpunit_$* -o sim \
+		> $(BUILD)/nlpunit_$*.build.log 2>&1 || { tail -30 $(BUILD)/nlpunit_$*.build.log; exit 1; }
+
+$(BUILD)/model_selftest/sim: dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv dv/tb/mh_ref_selftest.sv rtl/mh_defs.vh
 	@echo "build: reference model self-test"
 	@mkdir -p $(BUILD)
-	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --top-module mh_ref_selftest -Irtl dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_pkg.sv \
+	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --top-module mh_ref_selftest -Irtl dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv \
 		dv/tb/mh_ref_selftest.sv --Mdir $(BUILD)/model_selftest -o sim \
 		> $(BUILD)/model_selftest.build.log 2>&1 || { tail -30 $(BUILD)/model_selftest.build.log; exit 1; }
 
 # Map each test to its binary and coverage file
-binary = $(if $(filter model,$(2)),$(BUILD)/model_selftest/sim,$(if $(filter unit unitsmall,$(2)),$(BUILD)/unit_$(2)/sim,$(BUILD)/sim_$(2)/sim))
+binary = $(if $(filter model,$(2)),$(BUILD)/model_selftest/sim,$(if $(filter unit unitsmall,$(2)),$(BUILD)/unit_$(2)/sim,$(if $(filter nlp nlpwide,$(2)),$(BUILD)/nlpunit_$(2)/sim,$(BUILD)/sim_$(2)/sim)))
 test_name = $(word 1,$(subst @, ,$(1)))
 test_config = $(word 1,$(subst :, ,$(word 2,$(subst @, ,$(1)))))
 test_seed = $(or $(word 2,$(subst :, ,$(1))),1)
@@ -116,9 +129,11 @@ $(foreach t,$(TESTS),$(eval $(call test_rule,$(t))))
 test:
 	@rm -rf $(BUILD)/logs $(BUILD)/dump
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(TEST_LOGS) || true
-	@$(PYTHON) dv/model/ipnlms_float.py --summary $(BUILD)/dump/*.txt > $(BUILD)/logs/ipnlms_float.log 2>&1; \
+	@$(PYTHON) dv/model/ipnlms_float.py --summary $(BUILD)/dump/erle_*.txt > $(BUILD)/logs/ipnlms_float.log 2>&1; \
 		echo "EXIT $$?" >> $(BUILD)/logs/ipnlms_float.log
-	@scripts/summarize.sh $(BUILD)/logs $(TESTS) ipnlms_float
+	@$(PYTHON) dv/model/cng_check.py $(BUILD)/dump/nlp_refit_*.txt > $(BUILD)/logs/cng_check.log 2>&1; \
+		echo "EXIT $$?" >> $(BUILD)/logs/cng_check.log
+	@scripts/summarize.sh $(BUILD)/logs $(TESTS) ipnlms_float cng_check
 
 # Measure line and branch coverage of the RTL over every test
 # slot_2000 runs 100 frames here because its full length adds no coverage.

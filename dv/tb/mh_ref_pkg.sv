@@ -5,6 +5,7 @@
 package mh_ref_pkg;
 
   import mh_ref_det_pkg::*;
+  import mh_ref_nlp_pkg::*;
 
   localparam int MaxTapsLimit = 1024;
   localparam int MinTaps = 8;
@@ -88,6 +89,7 @@ package mh_ref_pkg;
     bit diverge_event;
     bit answer_event;
     bit reversal_event;
+    mh_ref_nlp_out_t nlp;
   } mh_ref_result_t;
 
   // Register reset values
@@ -184,6 +186,14 @@ package mh_ref_pkg;
     if (second > FieldMask16) second = FieldMask16;
     r = int'(second);
   endfunction
+
+  // Reciprocal port of the nonlinear processor's refit
+  class mh_ref_recip_port extends mh_ref_nlp_recip;
+    virtual function void recip(longint unsigned value, output int unsigned mantissa,
+                                output int unsigned exponent);
+      mh_ref_recip(value, mantissa, exponent);
+    endfunction
+  endclass
 
   function automatic void mh_ref_step(mh_ref_cfg_t cfg, int log_taps, longint unsigned l1,
                                       longint unsigned weighted, longint unsigned energy, int error,
@@ -299,8 +309,10 @@ package mh_ref_pkg;
     int step_shift;
     mh_ref_dtd dtd;
     mh_ref_tone tone;
+    mh_ref_nlp nlp;
 
     function new(int max_taps, int channel = 0);
+      mh_ref_recip_port reciprocal;
       if (max_taps < MinTaps || max_taps > MaxTapsLimit || (max_taps & (max_taps - 1)) != 0) begin
         $fatal(1, "mh_ref_channel: MAX_TAPS %0d is not a power of two from 8 to 1024", max_taps);
       end
@@ -308,6 +320,8 @@ package mh_ref_pkg;
       wideband_taps = max_taps;
       dtd = new();
       tone = new();
+      reciprocal = new();
+      nlp = new(channel, max_taps, reciprocal);
       foreach (coef_mem[l]) coef_mem[l] = 0;
       foreach (history[l]) history[l] = 0;
       write_index = 0;
@@ -330,6 +344,7 @@ package mh_ref_pkg;
       step_shift = FullShift;
       dtd.restart();
       tone.restart();
+      nlp.restart();
     endfunction
 
     function void request_clear();
@@ -363,7 +378,6 @@ package mh_ref_pkg;
       int unsigned magnitude;
       shortint y;
       shortint e;
-      shortint rec_sout;
       shortint sout;
       bit disabled;
       bit frozen;
@@ -371,6 +385,9 @@ package mh_ref_pkg;
       mh_ref_cfg_t step_cfg;
       mh_ref_dtd_out_t detector;
       mh_ref_tone_out_t tone_result;
+      mh_ref_nlp_in_t nlp_in;
+      mh_ref_nlp_cfg_t nlp_cfg;
+      mh_ref_nlp_out_t nlp_out;
 
       // Decide the pass mode
       disabled = bypass || (tone.reversal && cfg.tone_enable[index]);
@@ -424,10 +441,9 @@ package mh_ref_pkg;
         if (magnitude > max_abs) max_abs = magnitude;
       end
 
-      // Form y, e and the record's Sout
+      // Form y and e
       y = shortint'(mh_ref_sat((acc + RoundHalf) >>> ProductShift, SampleMin, SampleMax));
       e = shortint'(mh_ref_sat(longint'(d) - longint'(y), SampleMin, SampleMax));
-      rec_sout = disabled ? d : e;
 
       // Update energy and far-end activity
       energy = energy + longint'(x) * longint'(x) - longint'(oldest) * longint'(oldest);
@@ -455,12 +471,29 @@ package mh_ref_pkg;
       mh_ref_step(step_cfg, log_taps, l1, weighted, energy, int'(e), step_a, step_b, step_shift);
 
       // Nonlinear processor output
-      sout = rec_sout;
+      nlp_in.e = e;
+      nlp_in.d = d;
+      nlp_in.disabled = disabled;
+      nlp_in.missing = missing;
+      nlp_in.far = far_active_flag;
+      nlp_in.dt = detector.dt;
+      nlp_in.erl = detector.erl;
+      nlp_in.erle = detector.erle;
+      nlp_in.off = (tone_result.answer || tone_result.reversal) && cfg.tone_enable[index];
+      nlp_in.wideband = wideband;
+      nlp_cfg.enable = cfg.nlp_enable[index];
+      nlp_cfg.gate = cfg.nlp_gate;
+      nlp_cfg.ramp = cfg.nlp_ramp;
+      nlp_cfg.background = cfg.nlp_background;
+      nlp_cfg.cng = cfg.nlp_cng;
+      nlp.record(nlp_in, nlp_cfg, nlp_out);
+      sout = nlp_out.sout;
 
       // Report
       r.y = y;
       r.e = e;
       r.sout = sout;
+      r.nlp = nlp_out;
       r.mode = mode;
       r.disabled = disabled;
       r.missing = missing_flag;
@@ -480,6 +513,8 @@ package mh_ref_pkg;
       r.state[`MH_STATE_DISABLED] = disabled;
       r.state[`MH_STATE_DOUBLE_TALK] = detector.dt;
       r.state[`MH_STATE_EPC] = dtd.raised();
+      r.state[`MH_STATE_NLP_GATE] = nlp_out.gate;
+      r.state[`MH_STATE_CNG_FIT] = nlp_out.fit;
       r.step_a = step_a;
       r.step_b = step_b;
       r.step_shift = step_shift;

@@ -899,6 +899,10 @@ package mh_tb_pkg;
     virtual function void delivered(int stream, mh_tb_entry_t entry, bit [15:0] data,
                                     longint cycle);
     endfunction
+
+    // Model result of every processed sample, in job order
+    virtual function void processed(int channel, int subframe, mh_ref_result_t result);
+    endfunction
   endclass
 
   // Frame schedule, sorting, reference channels, output buffer and slot checks
@@ -932,6 +936,7 @@ package mh_tb_pkg;
 
     // Counts over the whole run, kept across resets
     longint frames_accepted;
+    longint frames_since_reset;
     longint strobes_ignored;
     longint samples_processed;
     longint beats_delivered[2];
@@ -996,8 +1001,10 @@ package mh_tb_pkg;
       end
       for (int c = 0; c < MaxChannels; c++) begin
         channel_model[c].restart(1'b0);
+        channel_model[c].nlp.reset();
         live_valid[c] = 1'b0;
       end
+      frames_since_reset = 0;
       any_accepted = 1'b0;
       t0 = 0;
       next_slot = 2 * num_channels;
@@ -1065,7 +1072,9 @@ package mh_tb_pkg;
       next_slot = 0;
       frames_accepted++;
 
-      // Restart and clear channels
+      // Install finished refits and number the frame, then restart and clear channels
+      for (int c = 0; c < num_channels; c++) channel_model[c].nlp.strobe(frames_since_reset);
+      frames_since_reset++;
       for (int c = 0; c < num_channels; c++) begin
         if (enable[c] && (!old_enable[c] || old_wideband[c] != wideband[c])) begin
           channel_model[c].restart(wideband[c]);
@@ -1089,6 +1098,7 @@ package mh_tb_pkg;
           if (missing) regs.underrun_event(c);
           channel_model[c].process(x, d, missing, freeze[c], bypass[c], cfg, result);
           regs.detector_events(result);
+          if (observer != null) observer.processed(c, s, result);
           if (result.mode < 0 || result.mode > 3) begin
             log.error($sformatf("reference model returned mode %0d", result.mode));
           end

@@ -1,0 +1,202 @@
+#!/usr/bin/env python3
+"""Comfort-noise refit check against an independent implementation."""
+
+import argparse
+import sys
+
+import numpy as np
+from scipy.linalg import solve_toeplitz
+from scipy.signal import lfilter
+
+ORDER = 6
+OUTCOMES = ("skipped", "zero", "rejected", "accepted")
+
+# Tolerances of the floating-point comparison
+COEF_TOLERANCE = 0.005
+RHO_TOLERANCE_DB = 0.1
+LEVEL_TOLERANCE_DB = 0.5
+WELL_CONDITIONED_RHO = 1.0 / 16.0
+LEVEL_MIN_GAIN = 64
+IMPULSE_LENGTH = 16384
+
+
+def msb(value):
+    return value.bit_length() - 1 if value > 0 else 0
+
+
+def recip(value):
+    value &= (1 << 48) - 1
+    if value == 0:
+        value = 1
+    k = msb(value)
+    m = ((value << (47 - k)) >> 32) & 0xFFFF
+    i = (m >> 9) & 0x3F
+    r0 = (1 << 31) // ((1 << 15) + 512 * i + 256)
+    r1 = min((r0 * ((1 << 32) - m * r0)) >> 31, 65535)
+    r2 = min((r1 * ((1 << 32) - m * r1)) >> 31, 65535)
+    return r2, k
+
+
+def sat21(value):
+    return max(-(1 << 20), min((1 << 20) - 1, value))
+
+
+def isqrt(value):
+    root = 0
+    for bit in range(31, -1, -1):
+        trial = root | (1 << bit)
+        if trial * trial <= value:
+            root = trial
+    return root
+
+
+def refit(block, count, bg, min_qualify):
+    """Fixed-point refit, written again from the specification's pseudo-code."""
+    if count < max(min_qualify, 1):
+        return "skipped", None, 0, 0, 0
+    if block[0] <= 0:
+        return "zero", None, 0, 0, 0
+    j = msb(block[0])
+    r = [(x >> (j - 22)) if j >= 22 else (x << (22 - j)) for x in block]
+    r[0] += r[0] >> 9
+    energy = r[0]
+    rho = 65536
+    a = [0] * (ORDER + 1)
+    for m in range(1, ORDER + 1):
+        total = sum(a[i] * r[m - i] for i in range(1, m))
+        acc = r[m] + ((total + (1 << 14)) >> 15)
+        rr, kk = recip(energy)
+        kq = -((acc * rr + (1 << kk)) >> (kk + 1))
+        if kq <= -32768 or kq >= 32768:
+            return "rejected", None, 0, 0, m
+        old = list(a)
+        for i in range(1, m):
+            a[i] = sat21(old[i] + ((kq * old[m - i] + (1 << 14)) >> 15))
+        a[m] = kq
+        f = ((1 << 30) - kq * kq) >> 14
+        energy = (energy * f) >> 16
+        rho = (rho * f) >> 16
+    g = isqrt((3 * bg * rho) >> 18)
+    return "accepted", a[1:], g, rho, 0
+
+
+def float_fit(block):
+    """Levinson-Durbin in floating point on the same autocorrelations and lag window."""
+    r = np.array(block, dtype=float) / float(block[0])
+    r[0] *= 1.0 + 2.0 ** -9
+    a = solve_toeplitz((r[:ORDER], r[:ORDER]), -r[1:ORDER + 1])
+    error = r[0] + float(np.dot(a, r[1:ORDER + 1]))
+    return a, error / r[0]
+
+
+def comfort_power(a_fixed, g):
+    """Power of the comfort noise that the fixed-point fit produces, in squared sample units."""
+    denominator = np.concatenate(([1.0], np.array(a_fixed, dtype=float) / 32768.0))
+    impulse = np.zeros(IMPULSE_LENGTH)
+    impulse[0] = 1.0
+    response = lfilter([1.0], denominator, impulse)
+    excitation = (g * g) * (65536.0 ** 2 - 1.0) / 12.0 / 2.0 ** 34
+    return excitation * float(np.sum(response * response))
+
+
+def db(value):
+    return 10.0 * np.log10(value)
+
+
+def check_file(path, stats):
+    failures = 0
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = [int(x) for x in line.split()]
+            if len(fields) != 5 + (ORDER + 1) + 2 + ORDER + 2:
+                print(f"{path}:{number}: malformed line")
+                failures += 1
+                continue
+            channel, frame, count, bg, min_qualify = fields[0:5]
+            block = fields[5:12]
+            outcome = OUTCOMES[fields[12]]
+            step = fields[13]
+            a_model = fields[14:20]
+            g_model, rho_model = fields[20:22]
+            where = f"{path}:{number} channel {channel} frame {frame}"
+            stats[outcome] += 1
+
+            # Bit-exact agreement with the second implementation
+            result, a_fixed, g_fixed, rho_fixed, fail_step = refit(block, count, bg, min_qualify)
+            if result != outcome or fail_step != step:
+                print(f"{where}: model says {outcome} at step {step}, check says {result} at {fail_step}")
+                failures += 1
+                continue
+            if result != "accepted":
+                continue
+            if a_fixed != a_model or g_fixed != g_model or rho_fixed != rho_model:
+                print(f"{where}: model fit {a_model} g {g_model} rho {rho_model}, "
+                      f"check {a_fixed} g {g_fixed} rho {rho_fixed}")
+                failures += 1
+                continue
+
+            # Stability of the accepted filter
+            roots = np.roots(np.concatenate(([1.0], np.array(a_fixed) / 32768.0)))
+            if roots.size and np.max(np.abs(roots)) >= 1.0:
+                print(f"{where}: accepted fit has a pole at radius {np.max(np.abs(roots)):.6f}")
+                failures += 1
+
+            # Floating-point Levinson-Durbin on the same block
+            a_float, rho_float = float_fit(block)
+            coef_error = float(np.max(np.abs(np.array(a_fixed) / 32768.0 - a_float)))
+            rho_error = abs(db(max(rho_fixed, 1) / 65536.0) - db(rho_float))
+            if rho_float >= WELL_CONDITIONED_RHO:
+                stats["compared"] += 1
+                stats["worst_coef"] = max(stats["worst_coef"], coef_error)
+                stats["worst_rho"] = max(stats["worst_rho"], rho_error)
+                if coef_error > COEF_TOLERANCE or rho_error > RHO_TOLERANCE_DB:
+                    print(f"{where}: fixed point differs from floating point by {coef_error:.4f} "
+                          f"in a coefficient and {rho_error:.3f} dB in rho")
+                    failures += 1
+            else:
+                stats["ill_conditioned"] += 1
+
+            # Comfort-noise level against bg / 64
+            if g_fixed >= LEVEL_MIN_GAIN and rho_float >= WELL_CONDITIONED_RHO:
+                level_error = db(comfort_power(a_fixed, g_fixed)) - db(bg / 64.0)
+                stats["levels"] += 1
+                stats["worst_level"] = max(stats["worst_level"], abs(level_error))
+                if abs(level_error) > LEVEL_TOLERANCE_DB:
+                    print(f"{where}: comfort noise {level_error:+.2f} dB from bg / 64")
+                    failures += 1
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("dumps", nargs="+", help="refit dumps written by the NLP testbenches")
+    args = parser.parse_args()
+
+    stats = {name: 0 for name in OUTCOMES}
+    stats.update(compared=0, ill_conditioned=0, levels=0, worst_coef=0.0, worst_rho=0.0,
+                 worst_level=0.0)
+
+    failures = 0
+    for path in args.dumps:
+        print(f"cng_check: {path}")
+        failures += check_file(path, stats)
+
+    print("cng_check: refits " + ", ".join(f"{name} {stats[name]}" for name in OUTCOMES))
+    print(f"cng_check: {stats['compared']} well-conditioned fits against floating point, "
+          f"largest coefficient difference {stats['worst_coef']:.4f} (limit {COEF_TOLERANCE}), "
+          f"largest rho difference {stats['worst_rho']:.3f} dB (limit {RHO_TOLERANCE_DB})")
+    print(f"cng_check: {stats['ill_conditioned']} ill-conditioned fits checked for stability only")
+    print(f"cng_check: {stats['levels']} comfort-noise levels, largest error "
+          f"{stats['worst_level']:.3f} dB (limit {LEVEL_TOLERANCE_DB})")
+    if stats["accepted"] == 0:
+        print("cng_check: FAILED, no accepted refit to check")
+        return 1
+    if failures:
+        print(f"cng_check: FAILED, {failures} disagreements")
+        return 1
+    print("TEST cng_check PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,924 @@
+// Nonlinear processor unit testbench
+
+`include "mh_defs.vh"
+
+module mh_nlp_tb #(
+    parameter integer NUM_CHANNELS = 4,
+    parameter integer MAX_TAPS = 16
+);
+
+  import mh_ref_pkg::*;
+  import mh_ref_nlp_pkg::*;
+
+  localparam integer MaxErrors = 20;
+  localparam longint SoutBudget = 180;
+  localparam longint RecordBudget = 200;
+  localparam longint RefitBudget = 1000;
+  localparam longint FarBudget = 16;
+  localparam longint ResultBudget = 120;
+  localparam integer RecipLatency = 12;
+
+  // Talk states of a channel
+  localparam integer TalkQuiet = 0;
+  localparam integer TalkFar = 1;
+  localparam integer TalkDouble = 2;
+
+  // Background kinds
+  localparam integer BackColoured = 0;
+  localparam integer BackTone = 1;
+  localparam integer BackSilent = 2;
+  localparam integer BackWhite = 3;
+
+  // Reciprocal port policies
+  localparam integer ReadyStep = 0;
+  localparam integer ReadyRandom = 1;
+
+  // Clock and reset
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // Unit buses, named as in the top level
+  reg  [31:0] chan_restart;
+  reg         frame_accept;
+  wire        rec_taken;
+  reg  [ 4:0] rec_channel;
+  reg         rec_subframe;
+  reg         rec_wideband;
+  reg  [15:0] rec_sin;
+  reg  [15:0] rec_e;
+  reg         rec_missing;
+  reg         rec_disable;
+  reg         norm_far_valid;
+  reg         norm_far_active;
+  reg         dtd_stat_valid;
+  reg  [ 4:0] dtd_stat_channel;
+  reg  [31:0] dtd_stat_erle;
+  reg  [31:0] dtd_freeze;
+  reg         tone_done;
+  reg  [31:0] tone_nlp_off;
+  reg  [31:0] cfg_nlp_enable;
+  reg  [31:0] cfg_nlp_gate;
+  reg  [31:0] cfg_nlp_ramp;
+  reg  [31:0] cfg_nlp_background;
+  reg  [31:0] cfg_nlp_cng;
+  reg         lp_recip_ready;
+  reg         lp_recip_valid;
+  reg  [15:0] lp_recip_mant;
+  reg  [ 5:0] lp_recip_exp;
+  wire        nlp_idle;
+  wire        nlp_busy;
+  wire        lp_recip_req;
+  wire [47:0] lp_recip_in;
+  wire        sout_wr_valid;
+  wire [ 4:0] sout_wr_channel;
+  wire        sout_wr_subframe;
+  wire [15:0] sout_wr_data;
+  wire        nlp_stat_valid;
+  wire [ 4:0] nlp_stat_channel;
+  wire [ 1:0] nlp_stat_state;
+
+  // The record is offered as mh_filt would, and taken when the tail is ready
+  reg         rec_offer;
+  reg         others_ready;
+  assign rec_taken = rec_offer && others_ready && nlp_idle;
+
+  mh_nlp #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .MAX_TAPS(MAX_TAPS)
+  ) u_nlp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chan_restart(chan_restart),
+      .frame_accept(frame_accept),
+      .rec_taken(rec_taken),
+      .rec_channel(rec_channel),
+      .rec_subframe(rec_subframe),
+      .rec_wideband(rec_wideband),
+      .rec_sin(rec_sin),
+      .rec_e(rec_e),
+      .rec_missing(rec_missing),
+      .rec_disable(rec_disable),
+      .norm_far_valid(norm_far_valid),
+      .norm_far_active(norm_far_active),
+      .dtd_stat_valid(dtd_stat_valid),
+      .dtd_stat_channel(dtd_stat_channel),
+      .dtd_stat_erle(dtd_stat_erle),
+      .dtd_freeze(dtd_freeze),
+      .tone_done(tone_done),
+      .tone_nlp_off(tone_nlp_off),
+      .cfg_nlp_enable(cfg_nlp_enable),
+      .cfg_nlp_gate(cfg_nlp_gate),
+      .cfg_nlp_ramp(cfg_nlp_ramp),
+      .cfg_nlp_background(cfg_nlp_background),
+      .cfg_nlp_cng(cfg_nlp_cng),
+      .lp_recip_ready(lp_recip_ready),
+      .lp_recip_valid(lp_recip_valid),
+      .lp_recip_mant(lp_recip_mant),
+      .lp_recip_exp(lp_recip_exp),
+      .nlp_idle(nlp_idle),
+      .nlp_busy(nlp_busy),
+      .lp_recip_req(lp_recip_req),
+      .lp_recip_in(lp_recip_in),
+      .sout_wr_valid(sout_wr_valid),
+      .sout_wr_channel(sout_wr_channel),
+      .sout_wr_subframe(sout_wr_subframe),
+      .sout_wr_data(sout_wr_data),
+      .nlp_stat_valid(nlp_stat_valid),
+      .nlp_stat_channel(nlp_stat_channel),
+      .nlp_stat_state(nlp_stat_state)
+  );
+
+  longint cycle = 0;
+  longint seed;
+  int error_count = 0;
+  string first_error = "";
+
+  function automatic void fail(string message);
+    error_count++;
+    if (first_error == "") first_error = message;
+    if (error_count <= MaxErrors) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Random sources, one per process so that their order never matters
+
+  int unsigned plan_state;
+  int unsigned agent_state;
+
+  function automatic int unsigned xorshift(inout int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+  function automatic int unsigned draw();
+    return xorshift(plan_state);
+  endfunction
+
+  function automatic int draw_range(int low, int high);
+    return low + int'(draw() % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int permille);
+    return (draw() % 1000) < permille;
+  endfunction
+
+  function automatic int agent_range(int low, int high);
+    return low + int'(xorshift(agent_state) % (high - low + 1));
+  endfunction
+
+  function automatic real gauss();
+    real u1;
+    real u2;
+    u1 = (real'(draw() % 1000000) + 1.0) / 1000001.0;
+    u2 = real'(draw() % 1000000) / 1000000.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+  endfunction
+
+  // Reference channels and what the processor has been told
+
+  mh_ref_nlp model[NUM_CHANNELS];
+  mh_ref_recip_port reciprocal;
+  mh_ref_nlp_cfg_t active_cfg[NUM_CHANNELS];
+  longint accepted;
+  int frame_base;
+  int refit_fd;
+
+  typedef struct {
+    int channel;
+    bit subframe;
+    bit wideband;
+    mh_ref_nlp_in_t in;
+  } plan_t;
+
+  typedef struct {
+    int channel;
+    bit subframe;
+    mh_ref_nlp_out_t out;
+    longint taken;
+    longint inputs_done;
+  } expect_t;
+
+  // Record in flight
+  bit in_flight;
+  plan_t flight;
+  longint taken_cycle;
+  longint far_due;
+  longint dtd_due;
+  longint tone_due;
+  bit far_sent;
+  bit dtd_sent;
+  bit tone_sent;
+  expect_t expected[$];
+  bit idle_checked;
+
+  // Refit tracking
+  longint close_cycle;
+  bit refit_watch;
+
+  // Reciprocal pipeline
+  int ready_policy;
+  int ready_low;
+  longint recip_due[$];
+  bit [15:0] recip_mant[$];
+  bit [5:0] recip_exp[$];
+
+  // Coverage and statistics
+  longint records_checked = 0;
+  longint records_missing = 0;
+  longint records_disabled = 0;
+  longint records_gated = 0;
+  longint records_full_noise = 0;
+  longint records_ramping = 0;
+  longint records_fading = 0;
+  longint records_qualified = 0;
+  longint records_off = 0;
+  longint close_same_frame = 0;
+  longint recip_requests = 0;
+  longint recip_stalled = 0;
+  longint restarts = 0;
+  longint resets = 0;
+  longint frames = 0;
+  longint longest_sout = 0;
+  longint longest_refit = 0;
+  longint busy_cycles = 0;
+  longint refit_outcomes[4];
+  longint installs = 0;
+
+  function automatic bit inputs_complete();
+    return far_sent && dtd_sent && tone_sent;
+  endfunction
+
+  function automatic void scramble_record_fields();
+    rec_channel <= 5'(xorshift(agent_state));
+    rec_subframe <= 1'(xorshift(agent_state));
+    rec_wideband <= 1'(xorshift(agent_state));
+    rec_sin <= 16'(xorshift(agent_state));
+    rec_e <= 16'(xorshift(agent_state));
+    rec_missing <= 1'(xorshift(agent_state));
+    rec_disable <= 1'(xorshift(agent_state));
+  endfunction
+
+  function automatic void agent_reset();
+    in_flight = 1'b0;
+    far_sent = 1'b1;
+    dtd_sent = 1'b1;
+    tone_sent = 1'b1;
+    expected.delete();
+    recip_due.delete();
+    recip_mant.delete();
+    recip_exp.delete();
+    refit_watch = 1'b0;
+    ready_low = 0;
+  endfunction
+
+  // Take the record, run the model and schedule the other units' results
+  function automatic void take_record();
+    expect_t item;
+    int channel;
+    channel = flight.channel;
+    in_flight = 1'b1;
+    taken_cycle = cycle;
+    idle_checked = 1'b0;
+    far_due = cycle + agent_range(1, int'(FarBudget));
+    dtd_due = cycle + agent_range(1, int'(ResultBudget));
+    tone_due = cycle + agent_range(1, int'(ResultBudget));
+    if (agent_range(0, 9) == 0) dtd_due = tone_due;
+    if (agent_range(0, 9) == 0) far_due = dtd_due;
+    if (far_due > cycle + FarBudget) far_due = cycle + FarBudget;
+    far_sent = 1'b0;
+    dtd_sent = 1'b0;
+    tone_sent = 1'b0;
+
+    model[channel].record(flight.in, active_cfg[channel], item.out);
+    if (model[channel].refit_ran && item.out.closed) begin
+      refit_outcomes[model[channel].last_refit.outcome]++;
+      close_cycle = cycle;
+      refit_watch = 1'b1;
+      if (refit_fd != 0) write_refit(model[channel].last_refit);
+    end
+    item.channel = channel;
+    item.subframe = flight.subframe;
+    item.taken = cycle;
+    item.inputs_done = -1;
+    expected.push_back(item);
+
+    // Statistics of the record
+    if (flight.in.missing) records_missing++;
+    if (flight.in.disabled) records_disabled++;
+    if (flight.in.off) records_off++;
+    if (item.out.gate) records_gated++;
+    if (item.out.w == 0) records_full_noise++;
+    if (item.out.w != 0 && item.out.w != Unity) records_ramping++;
+    if (item.out.v != 0 && item.out.v != Unity) records_fading++;
+    if (item.out.qualified) records_qualified++;
+    if (flight.subframe && model[channel].closed_frame == model[channel].frame &&
+        model[channel].refit_ran)
+      close_same_frame++;
+  endfunction
+
+  function automatic void write_refit(mh_ref_nlp_refit_t fit);
+    string line;
+    line = $sformatf("%0d %0d %0d %0d %0d", fit.channel, fit.frame, fit.count, fit.bg,
+                     fit.min_qualify);
+    foreach (fit.block[i]) line = {line, $sformatf(" %0d", fit.block[i])};
+    line = {line, $sformatf(" %0d %0d", fit.outcome, fit.failed_step)};
+    foreach (fit.a[i]) line = {line, $sformatf(" %0d", fit.a[i])};
+    line = {line, $sformatf(" %0d %0d", fit.g, fit.rho)};
+    $fdisplay(refit_fd, "%s", line);
+  endfunction
+
+  // Check one Sout write against the oldest expected record
+  function automatic void check_sout();
+    expect_t item;
+    bit [1:0] state;
+    if (expected.size() == 0) begin
+      fail($sformatf("Sout write for channel %0d with no record outstanding", sout_wr_channel));
+      return;
+    end
+    item = expected.pop_front();
+    if (item.inputs_done < 0 || cycle < item.inputs_done) begin
+      fail($sformatf("Sout of channel %0d written before the detector, tone and far results",
+                     item.channel));
+    end
+    if (cycle - item.taken > SoutBudget) begin
+      fail($sformatf("Sout of channel %0d written %0d cycles after rec_taken", item.channel,
+                     cycle - item.taken));
+    end
+    if (cycle - item.taken > longest_sout) longest_sout = cycle - item.taken;
+    if (int'(sout_wr_channel) != item.channel || sout_wr_subframe != item.subframe) begin
+      fail($sformatf("Sout write for channel %0d subframe %0d, expected channel %0d subframe %0d",
+                     sout_wr_channel, sout_wr_subframe, item.channel, item.subframe));
+    end
+    if (shortint'(sout_wr_data) != item.out.sout) begin
+      fail($sformatf(
+           "channel %0d frame %0d: Sout %0d, expected %0d (v %0d w %0d noise %0d gate %0d fit %0d)",
+           item.channel, model[item.channel].frame, shortint'(sout_wr_data), item.out.sout,
+           item.out.v, item.out.w, item.out.noise, item.out.gate, item.out.fit));
+    end
+    state = {item.out.fit, item.out.gate};
+    if (!nlp_stat_valid) fail("nlp_stat_valid low in the cycle of sout_wr_valid");
+    else if (int'(nlp_stat_channel) != item.channel || nlp_stat_state != state) begin
+      fail($sformatf("channel %0d: nlp_stat channel %0d state %b, expected state %b",
+                     item.channel, nlp_stat_channel, nlp_stat_state, state));
+    end
+    records_checked++;
+  endfunction
+
+  // Everything the other tail units and the reciprocal do, one call per cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      agent_reset();
+      rec_offer <= 1'b0;
+      norm_far_valid <= 1'b0;
+      dtd_stat_valid <= 1'b0;
+      tone_done <= 1'b0;
+      lp_recip_valid <= 1'b0;
+      lp_recip_ready <= 1'b0;
+    end else begin
+      // Record handshake
+      if (rec_taken) begin
+        take_record();
+        rec_offer <= 1'b0;
+        scramble_record_fields();
+      end
+
+      // Outputs of the processor
+      if (sout_wr_valid) check_sout();
+      else if (nlp_stat_valid) fail("nlp_stat_valid without sout_wr_valid");
+      if (in_flight && !idle_checked && cycle - taken_cycle >= RecordBudget) begin
+        idle_checked = 1'b1;
+        if (!nlp_idle) fail($sformatf("nlp_idle still low %0d cycles after rec_taken",
+                                      cycle - taken_cycle));
+      end
+      if (nlp_busy) begin
+        busy_cycles++;
+        if (!refit_watch) fail("nlp_busy high with no block closed");
+        else if (cycle - close_cycle > RefitBudget)
+          fail($sformatf("refit still busy %0d cycles after the closing record",
+                         cycle - close_cycle));
+        else if (cycle - close_cycle > longest_refit) longest_refit = cycle - close_cycle;
+      end
+
+      // Results of the record in flight, delivered for the next cycle
+      norm_far_valid <= 1'b0;
+      dtd_stat_valid <= 1'b0;
+      tone_done <= 1'b0;
+      norm_far_active <= 1'(xorshift(agent_state));
+      dtd_stat_channel <= 5'(xorshift(agent_state));
+      dtd_stat_erle <= xorshift(agent_state);
+      if (in_flight) begin
+        if (!far_sent && far_due == cycle + 1) begin
+          norm_far_valid <= 1'b1;
+          norm_far_active <= flight.in.far;
+          far_sent = 1'b1;
+        end
+        if (!dtd_sent && dtd_due == cycle + 1) begin
+          dtd_stat_valid <= 1'b1;
+          dtd_stat_channel <= 5'(flight.channel);
+          dtd_stat_erle <= {16'(flight.in.erl), 16'(flight.in.erle)};
+          dtd_freeze[flight.channel] <= flight.in.dt;
+          dtd_sent = 1'b1;
+        end
+        if (!tone_sent && tone_due == cycle + 1) begin
+          tone_done <= 1'b1;
+          tone_nlp_off[flight.channel] <= flight.in.off;
+          tone_sent = 1'b1;
+        end
+        if (inputs_complete()) begin
+          foreach (expected[i]) if (expected[i].inputs_done < 0) expected[i].inputs_done = cycle + 1;
+          in_flight = 1'b0;
+        end
+      end
+
+      // Reciprocal: take, then answer 12 cycles later in order
+      if (lp_recip_req && lp_recip_ready) begin
+        int unsigned mant;
+        int unsigned exponent;
+        mh_ref_recip(longint'(lp_recip_in), mant, exponent);
+        recip_due.push_back(cycle + RecipLatency);
+        recip_mant.push_back(16'(mant));
+        recip_exp.push_back(6'(exponent));
+        recip_requests++;
+      end
+      if (lp_recip_req && !lp_recip_ready) recip_stalled++;
+      lp_recip_valid <= 1'b0;
+      lp_recip_mant <= 16'(xorshift(agent_state));
+      lp_recip_exp <= 6'(xorshift(agent_state));
+      if (recip_due.size() > 0 && recip_due[0] == cycle + 1) begin
+        lp_recip_valid <= 1'b1;
+        lp_recip_mant <= recip_mant.pop_front();
+        lp_recip_exp <= recip_exp.pop_front();
+        void'(recip_due.pop_front());
+      end
+
+      // The step computation takes the reciprocal twice per record
+      if (ready_low > 0) ready_low--;
+      else if (rec_taken && agent_range(0, 1) == 0) ready_low = 2;
+      else if (ready_policy == ReadyRandom && agent_range(0, 9) < 3) ready_low = agent_range(1, 3);
+      lp_recip_ready <= (ready_low == 0);
+    end
+    cycle <= cycle + 1;
+  end
+
+  // Frame driver
+
+  // Per-channel scenario
+  bit enabled[NUM_CHANNELS];
+  bit wideband[NUM_CHANNELS];
+  int talk[NUM_CHANNELS];
+  int talk_left[NUM_CHANNELS];
+  int back_kind[NUM_CHANNELS];
+  real back_level[NUM_CHANNELS];
+  real back_state[NUM_CHANNELS][2];
+  real tone_phase[NUM_CHANNELS];
+  real tone_step[NUM_CHANNELS];
+  bit disabled[NUM_CHANNELS];
+  bit nlp_off[NUM_CHANNELS];
+  bit last_dt[NUM_CHANNELS];
+  shortint last_erl[NUM_CHANNELS];
+  shortint last_erle[NUM_CHANNELS];
+  int missing_permille;
+  int toggle_permille;
+  bit default_config;
+
+  task automatic tick();
+    @(posedge clk);
+  endtask
+
+  function automatic shortint clamp16(real value);
+    if (value > 32767.0) return 16'sh7fff;
+    if (value < -32768.0) return 16'sh8000;
+    return shortint'($rtoi(value));
+  endfunction
+
+  // New background for a channel
+  function automatic void draw_background(int channel);
+    int pick;
+    pick = draw_range(0, 9);
+    back_kind[channel] = (pick < 5) ? BackColoured : (pick < 7) ? BackTone : (pick < 8) ? BackSilent
+        : BackWhite;
+    back_level[channel] = 10.0 ** (real'(draw_range(0, 350)) / 100.0);
+    tone_step[channel] = 0.2 + 2.5 * real'(draw_range(0, 1000)) / 1000.0;
+    back_state[channel][0] = 0.0;
+    back_state[channel][1] = 0.0;
+  endfunction
+
+  function automatic real background(int channel);
+    real value;
+    case (back_kind[channel])
+      BackColoured: begin
+        value = 1.3 * back_state[channel][0] - 0.6 * back_state[channel][1] + gauss();
+        back_state[channel][1] = back_state[channel][0];
+        back_state[channel][0] = value;
+        return back_level[channel] * 0.45 * value;
+      end
+      BackTone: begin
+        tone_phase[channel] += tone_step[channel];
+        return back_level[channel] * ($sin(tone_phase[channel]) + 0.001 * gauss());
+      end
+      BackSilent: return 0.0;
+      default: return back_level[channel] * gauss();
+    endcase
+  endfunction
+
+  // Next talk state, held for a number of frames
+  function automatic void next_talk(int channel);
+    int pick;
+    if (talk_left[channel] > 0) begin
+      talk_left[channel]--;
+      return;
+    end
+    pick = draw_range(0, 9);
+    talk[channel] = (pick < 6) ? TalkQuiet : (pick < 9) ? TalkFar : TalkDouble;
+    case (talk[channel])
+      TalkQuiet: talk_left[channel] = draw_range(60, 500);
+      TalkFar: talk_left[channel] = draw_range(10, 200);
+      default: talk_left[channel] = draw_range(5, 60);
+    endcase
+    if (chance(200)) draw_background(channel);
+  endfunction
+
+  function automatic plan_t plan_record(int channel, bit subframe);
+    plan_t plan;
+    real near_end;
+    real residual;
+    real value;
+    int sum;
+    plan.channel = channel;
+    plan.subframe = subframe;
+    plan.wideband = wideband[channel];
+    plan.in.wideband = wideband[channel];
+    plan.in.disabled = disabled[channel];
+    plan.in.off = nlp_off[channel];
+    plan.in.far = (talk[channel] != TalkQuiet);
+    if (chance(4)) plan.in.far = !plan.in.far;
+
+    // Residual and near end
+    near_end = background(channel);
+    residual = 0.0;
+    if (talk[channel] != TalkQuiet) residual = real'(draw_range(-2000, 2000));
+    if (talk[channel] == TalkDouble) near_end += 6000.0 * gauss();
+    value = near_end + residual;
+    plan.in.e = clamp16(value);
+    plan.in.d = clamp16(value + ((talk[channel] != TalkQuiet) ? 8000.0 * gauss() : 30.0 * gauss()));
+    if (chance(5)) plan.in.e = chance(500) ? 16'sh7fff : 16'sh8000;
+    if (chance(5)) plan.in.d = chance(500) ? 16'sh7fff : 16'sh8000;
+
+    // Missing samples carry the zero of the missing input
+    plan.in.missing = chance(missing_permille);
+    if (plan.in.missing && chance(500)) begin
+      plan.in.d = 0;
+      plan.in.e = shortint'(draw_range(-3000, 3000));
+    end
+
+    // Detector results, held over a missing sample
+    if (plan.in.missing) begin
+      plan.in.dt = last_dt[channel];
+      plan.in.erl = last_erl[channel];
+      plan.in.erle = last_erle[channel];
+    end else begin
+      plan.in.dt = (talk[channel] == TalkDouble) && plan.in.far;
+      if (chance(4)) plan.in.dt = !plan.in.dt;
+      sum = int'($signed(active_cfg[channel].gate[15:0]));
+      sum = (talk[channel] == TalkFar && !chance(10)) ? sum + draw_range(0, 6000)
+          : sum + draw_range(-6000, 2);
+      if (chance(20)) sum = sum + draw_range(-1, 1);
+      plan.in.erl = shortint'(draw_range(-3000, 6000));
+      if (sum - int'(plan.in.erl) > 32767 || sum - int'(plan.in.erl) < -32768) plan.in.erl = 0;
+      plan.in.erle = shortint'(sum - int'(plan.in.erl));
+      if (chance(5)) begin
+        plan.in.erl = chance(500) ? 16'sh7fff : 16'sh8000;
+        plan.in.erle = chance(500) ? 16'sh7fff : 16'sh8000;
+      end
+    end
+    last_dt[channel] = plan.in.dt;
+    last_erl[channel] = plan.in.erl;
+    last_erle[channel] = plan.in.erle;
+    return plan;
+  endfunction
+
+  // Offer one record and wait until the other units have answered it
+  task automatic offer(plan_t plan, int gap_max);
+    repeat (draw_range(0, gap_max)) tick();
+    flight = plan;
+    rec_offer <= 1'b1;
+    rec_channel <= 5'(plan.channel);
+    rec_subframe <= plan.subframe;
+    rec_wideband <= plan.wideband;
+    rec_sin <= 16'(plan.in.d);
+    rec_e <= 16'(plan.in.e);
+    rec_missing <= plan.in.missing;
+    rec_disable <= plan.in.disabled;
+    tick();
+    while (rec_offer || in_flight) tick();
+  endtask
+
+  function automatic bit [31:0] random_word();
+    return draw();
+  endfunction
+
+  // New NLP configuration, mostly near the reset values
+  function automatic void draw_config(output bit [31:0] gate, output bit [31:0] ramp,
+                                      output bit [31:0] back, output bit [31:0] cng);
+    int threshold;
+    int fade;
+    int attack;
+    int release_step;
+    int smooth;
+    int min_qualify;
+    threshold = chance(500) ? 16'h1200 : draw_range(-2000, 9000);
+    fade = chance(400) ? 16'h0400 : chance(300) ? draw_range(0, 4000) :
+        chance(500) ? 16'hFFFF : draw_range(0, 65535);
+    attack = chance(400) ? 16'h0200 : chance(300) ? draw_range(1, 4000) :
+        chance(300) ? 0 : draw_range(0, 65535);
+    release_step = chance(400) ? 16'h0800 : chance(300) ? draw_range(1, 8000) :
+        chance(300) ? 16'hFFFF : draw_range(0, 65535);
+    smooth = chance(500) ? 8 : chance(800) ? draw_range(0, 15) : draw_range(16, 255);
+    min_qualify = chance(500) ? 16'h40 : chance(700) ? draw_range(0, 100) :
+        chance(500) ? 16'hFFFF : draw_range(0, 400);
+    gate = {16'(fade), 16'(threshold)};
+    ramp = {16'(release_step), 16'(attack)};
+    back = {16'(min_qualify), 8'h00, 8'(smooth)};
+    cng = {16'h0000, chance(100) ? 16'h0000 : 16'(draw())};
+  endfunction
+
+  // Accepted strobe: T0 once the engine would be idle, configuration and restarts in T0+1
+  task automatic strobe(bit [31:0] restart, bit [31:0] enable, bit [31:0] gate, bit [31:0] ramp,
+                        bit [31:0] back, bit [31:0] cng, int delay);
+    while (rec_offer || in_flight || expected.size() > 0) tick();
+    tick();
+    while (nlp_busy) tick();
+    repeat (delay) tick();
+    frame_accept <= 1'b1;
+    tick();
+    accept_strobe(restart, enable, gate, ramp, back, cng);
+  endtask
+
+  // Bookkeeping of T0, then the configuration and restarts of T0+1
+  task automatic accept_strobe(bit [31:0] restart, bit [31:0] enable, bit [31:0] gate,
+                               bit [31:0] ramp, bit [31:0] back, bit [31:0] cng);
+    longint frame_number;
+    accepted++;
+    frames++;
+    frame_number = accepted - 1 + frame_base;
+    for (int c = 0; c < NUM_CHANNELS; c++) model[c].strobe(frame_number);
+    refit_watch = 1'b0;
+    frame_accept <= 1'b0;
+    chan_restart <= restart;
+    cfg_nlp_enable <= enable;
+    cfg_nlp_gate <= gate;
+    cfg_nlp_ramp <= ramp;
+    cfg_nlp_background <= back;
+    cfg_nlp_cng <= cng;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      active_cfg[c].enable = enable[c];
+      active_cfg[c].gate = gate;
+      active_cfg[c].ramp = ramp;
+      active_cfg[c].background = back;
+      active_cfg[c].cng = cng;
+      if (restart[c]) begin
+        model[c].restart();
+        dtd_freeze[c] <= 1'b0;
+        tone_nlp_off[c] <= 1'b0;
+        last_dt[c] = 1'b0;
+        restarts++;
+      end
+    end
+    tick();
+    chan_restart <= 32'h0;
+  endtask
+
+  // One frame: strobe, then round 0 and round 1 in channel order
+  bit [31:0] next_gate;
+  bit [31:0] next_ramp;
+  bit [31:0] next_back;
+  bit [31:0] next_cng;
+  bit [31:0] next_enable;
+
+  task automatic run_frame(int gap_max, int config_permille);
+    bit [31:0] restart;
+    bit new_enable;
+    bit new_wideband;
+    restart = 32'h0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      new_enable = enabled[c];
+      new_wideband = wideband[c];
+      if (chance(toggle_permille)) new_enable = !enabled[c];
+      if (chance(toggle_permille)) new_wideband = !wideband[c];
+      if (new_enable && (!enabled[c] || new_wideband != wideband[c])) restart[c] = 1'b1;
+      enabled[c] = new_enable;
+      wideband[c] = new_wideband;
+      if (chance(disabled[c] ? 30 : toggle_permille)) disabled[c] = !disabled[c];
+      if (chance(nlp_off[c] ? 30 : toggle_permille)) nlp_off[c] = !nlp_off[c];
+      if (chance(next_enable[c] ? toggle_permille : 30)) next_enable[c] = !next_enable[c];
+      next_talk(c);
+    end
+    if (!default_config && chance(config_permille)) begin
+      draw_config(next_gate, next_ramp, next_back, next_cng);
+    end
+    strobe(restart, next_enable, next_gate, next_ramp, next_back, next_cng, draw_range(0, 40));
+    repeat (draw_range(0, 4)) tick();
+    for (int c = 0; c < NUM_CHANNELS; c++) if (enabled[c]) offer(plan_record(c, 1'b0), gap_max);
+    for (int c = 0; c < NUM_CHANNELS; c++)
+      if (enabled[c] && wideband[c]) offer(plan_record(c, 1'b1), gap_max);
+  endtask
+
+  task automatic progress(string phase);
+    $display("[%0d] %s: %0d frames, %0d records checked, %0d refits (%0d accepted), %0d errors",
+             cycle, phase, frames, records_checked,
+             refit_outcomes[0] + refit_outcomes[1] + refit_outcomes[2] + refit_outcomes[3],
+             refit_outcomes[FitAccepted], error_count);
+  endtask
+
+  // Reset, with a strobe in the first cycle after it
+  task automatic apply_reset(int cycles);
+    rst_n <= 1'b0;
+    rec_offer <= 1'b0;
+    frame_accept <= 1'b0;
+    chan_restart <= 32'h0;
+    repeat (cycles) tick();
+    accepted = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      model[c].reset();
+      last_dt[c] = 1'b0;
+    end
+    dtd_freeze <= 32'h0;
+    tone_nlp_off <= 32'h0;
+    resets++;
+    rst_n <= 1'b1;
+    frame_accept <= 1'b1;
+    tick();
+    if (nlp_busy || sout_wr_valid || lp_recip_req) begin
+      fail("processor not idle in the first cycle after reset");
+    end
+    accept_strobe(32'h0, next_enable, next_gate, next_ramp, next_back, next_cng);
+  endtask
+
+  // Reset at a random point of a frame, possibly inside a record or a refit
+  task automatic reset_in_frame(int delay);
+    fork
+      begin
+        run_frame(20, 0);
+      end
+      begin
+        repeat (delay) tick();
+      end
+    join_any
+    disable fork;
+    apply_reset(draw_range(1, 5));
+  endtask
+
+  task automatic phase_traffic(string label, int count, int gap_max, int config_permille);
+    for (int f = 0; f < count; f++) begin
+      run_frame(gap_max, config_permille);
+      if ((f + 1) % 400 == 0) progress(label);
+    end
+    progress(label);
+  endtask
+
+  initial begin
+    int scale;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("FRAME_BASE=%d", frame_base)) frame_base = 0;
+    plan_state = 32'h9e37_79b9 ^ 32'(seed);
+    agent_state = 32'h85eb_ca6b ^ 32'(seed * 7 + 1);
+    if (plan_state == 0) plan_state = 1;
+    if (agent_state == 0) agent_state = 1;
+    $display("mh_nlp_tb: NUM_CHANNELS %0d MAX_TAPS %0d seed %0d", NUM_CHANNELS, MAX_TAPS, seed);
+    refit_fd = 0;
+    begin
+      string dump_dir;
+      if ($value$plusargs("DUMPDIR=%s", dump_dir)) begin
+        refit_fd = $fopen($sformatf("%s/nlp_refit_%0d_%0d.txt", dump_dir, NUM_CHANNELS, seed), "w");
+        if (refit_fd == 0) fail("cannot open the refit dump");
+      end
+    end
+
+    // Testbench state never relies on initial values either
+    foreach (refit_outcomes[i]) refit_outcomes[i] = 0;
+    reciprocal = new();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      model[c] = new(c, MAX_TAPS, reciprocal);
+      active_cfg[c] = mh_ref_nlp_default_cfg();
+      enabled[c] = (c < 8) || chance(300);
+      wideband[c] = chance(500);
+      talk[c] = TalkQuiet;
+      talk_left[c] = draw_range(0, 200);
+      tone_phase[c] = 0.0;
+      disabled[c] = 1'b0;
+      nlp_off[c] = 1'b0;
+      last_dt[c] = 1'b0;
+      last_erl[c] = 0;
+      last_erle[c] = 0;
+      draw_background(c);
+    end
+    agent_reset();
+    accepted = 0;
+    ready_policy = ReadyStep;
+    missing_permille = 20;
+    toggle_permille = 4;
+    default_config = 1'b1;
+    next_enable = 32'hFFFF_FFFF;
+    next_gate = 32'h0400_1200;
+    next_ramp = 32'h0800_0200;
+    next_back = 32'h0040_0008;
+    next_cng = 32'h0000_0001;
+    rec_offer = 1'b0;
+    others_ready = 1'b1;
+    frame_accept = 1'b0;
+    chan_restart = 32'h0;
+    dtd_freeze = 32'h0;
+    tone_nlp_off = 32'h0;
+    cfg_nlp_enable = 32'h0;
+    cfg_nlp_gate = 32'h0400_1200;
+    cfg_nlp_ramp = 32'h0800_0200;
+    cfg_nlp_background = 32'h0040_0008;
+    cfg_nlp_cng = 32'h0000_0001;
+    scramble_record_fields();
+
+    // Fewer frames per channel when every frame carries many records
+    scale = (NUM_CHANNELS <= 4) ? 4 : 1;
+
+    // Reset, then a strobe in the first cycle after it
+    apply_reset(4);
+    for (int f = 0; f < 2; f++) begin
+      strobe(32'h0, next_enable, next_gate, next_ramp, next_back, next_cng, 0);
+    end
+    progress("reset and first strobes");
+
+    // Register defaults, the reciprocal stalled only by the step computation
+    phase_traffic("default settings", 400 * scale, 8, 0);
+
+    // Random settings, channel changes and a stalled reciprocal
+    default_config = 1'b0;
+    ready_policy = ReadyRandom;
+    toggle_permille = 10;
+    phase_traffic("random settings", 300 * scale, 30, 20);
+
+    // Resets inside frames and refits
+    for (int k = 0; k < 4; k++) begin
+      reset_in_frame(draw_range(3, 600));
+      phase_traffic("after a reset", 90, 10, 10);
+    end
+
+    // Many missing samples and quick records
+    missing_permille = 300;
+    ready_policy = ReadyStep;
+    phase_traffic("missing samples", 100 * scale, 0, 10);
+    missing_permille = 20;
+    default_config = 1'b1;
+    next_gate = 32'h0400_1200;
+    next_ramp = 32'h0800_0200;
+    next_back = 32'h0040_0008;
+    phase_traffic("default settings again", 100 * scale, 8, 0);
+
+    // Drain
+    strobe(32'h0, next_enable, next_gate, next_ramp, next_back, next_cng, 0);
+    repeat (RefitBudget + 10) tick();
+    if (refit_fd != 0) $fclose(refit_fd);
+
+    // Corners the run must have reached
+    $display("records %0d: missing %0d, disabled %0d, off %0d, gated %0d, full comfort noise %0d",
+             records_checked, records_missing, records_disabled, records_off, records_gated,
+             records_full_noise);
+    $display("ramping %0d, fading %0d, qualified %0d, close then subframe 1 in a frame %0d",
+             records_ramping, records_fading, records_qualified, close_same_frame);
+    $display("refits: skipped %0d, R[0] zero %0d, rejected %0d, accepted %0d",
+             refit_outcomes[FitSkipped], refit_outcomes[FitZero], refit_outcomes[FitRejected],
+             refit_outcomes[FitAccepted]);
+    $display("reciprocals %0d (%0d stalled cycles), restarts %0d, resets %0d, frames %0d",
+             recip_requests, recip_stalled, restarts, resets, frames);
+    $display("longest rec_taken to Sout %0d cycles, longest close to refit end %0d cycles",
+             longest_sout, longest_refit);
+    if (records_checked == 0) fail("no record checked");
+    if (records_gated == 0 || records_full_noise == 0) fail("the gate never closed fully");
+    if (records_ramping == 0 || records_fading == 0) fail("no ramp or fade was seen");
+    if (records_missing == 0 || records_disabled == 0 || records_off == 0)
+      fail("missing, disabled or off records never ran");
+    if (refit_outcomes[FitAccepted] == 0) fail("no refit succeeded");
+    if (refit_outcomes[FitSkipped] == 0) fail("no refit was skipped for too few samples");
+    if (refit_outcomes[FitZero] == 0) fail("no block with R[0] = 0 closed");
+    if (recip_requests == 0) fail("the reciprocal port was never used");
+    if (expected.size() != 0) fail("Sout writes still expected at the end");
+    if (refit_outcomes[FitRejected] == 0)
+      $display("note: no refit was rejected by the reflection guard in this run");
+
+    if (error_count == 0) begin
+      $display("TEST nlp PASSED (%0d records, %0d cycles)", records_checked, cycle);
+      $finish;
+    end else begin
+      $display("TEST nlp FAILED: %0d errors, first at: %s", error_count, first_error);
+      $fatal(1, "nlp failed");
+    end
+  end
+
+  // Whole-run limit
+  initial begin
+    #(2 * 64'd60_000_000);
+    $display("TEST nlp FAILED: run did not finish in 60,000,000 cycles");
+    $fatal(1, "nlp timeout");
+  end
+
+endmodule
