@@ -13,7 +13,7 @@ WAIVERS := dv/lint/waivers.vlt
 
 RTL_DIR ?= rtl
 TB_SRC := dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv dv/tb/mh_plant_pkg.sv dv/tb/mh_tb_pkg.sv \
-	dv/tb/mh_tb_tests_pkg.sv dv/tb/mh_lec_tb.sv
+	dv/tb/mh_tb_tests_pkg.sv dv/tb/mh_tb_nlp_tests_pkg.sv dv/tb/mh_lec_tb.sv
 CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 UNIT_RTL := $(addprefix $(RTL_DIR)/,mh_ram_sp.v mh_mem.v mh_filt_lane.v mh_filt_acc.v mh_filt.v)
 UNIT_CHECKERS := dv/checkers/mh_filt_sva.sv dv/checkers/mh_mem_sva.sv
@@ -44,6 +44,7 @@ TESTS := \
 	selftest@model \
 	filt_mem@unit filt_mem@unitsmall \
 	nlp@nlp nlp@nlp:2 nlp@nlpwide \
+	cng_level@erle nlp_gating@mid nlp_reversal@mid cng_refit_timing@mid cng_tone_background@mid \
 	basic@mid random_traffic@mid random_traffic@mid:2 random_traffic@mid:3 \
 	reset_mid_traffic@mid reset_mid_traffic@mid:2 reset_mid_traffic@mid:3 enable_disable@mid \
 	strobe_edge_beats@mid strobe_edge_beats@mid:2 \

@@ -9,9 +9,13 @@ input sorting, the output registers under the sink's stalls and the register
 file. The top-level scoreboard compares every Sout and Rout beat (data, TUSER
 and the cycle in which TVALID rises) and every register read with these models.
 
-Only the filter and the coefficient and history memory have a testbench of
-their own, because their pipeline timing and saturation corners are hard to
-reach from the ports. It checks every record field against its own pass model.
+Only the filter with the coefficient and history memory, and the nonlinear
+processor, have a testbench of their own, because their pipeline timing,
+saturation corners and refits are hard to reach from the ports. The filter
+bench checks every record field against its own pass model. The processor
+bench plays the other tail units and the shared reciprocal around ``mh_nlp``
+and checks every Sout write and ``nlp_stat`` value against the processor model
+of the reference channel.
 
 Every run starts from random initial state (Verilator ``--x-initial unique``
 with ``+verilator+rand+reset+2``) with all bound checkers and assertions on.
@@ -24,9 +28,14 @@ The plant stands in for the analog side. Each channel has a far-end source
 (white noise, a speech-like source, a pulse train or silence), a hybrid modelled as a sparse
 echo path with a pure delay of up to 40 ms and a short dispersive tail scaled to
 an ERL of 6 to 20 dB, a near-end talker (speech-like or full-scale clipped) and
-near-end noise at a set level below the far end. The APB master writes at random
-cycles, including the last cycle before a strobe and the strobe cycle. The
-output sinks stall at random and for long stretches.
+near-end noise at a set level below the far end. The far end can also send
+white-noise spurts of 0.25 to 0.6 s with pauses of 0.35 to 0.9 s (0.08 to
+0.16 s each on the mid set), or a 2100 Hz answer tone whose phase reverses
+every 450 ms. The near-end noise is white, coloured (white noise through the
+fixed filter 1/(1 - 1.1 z^-1 + 0.4 z^-2), whose normalized lags 1 and 2 are
+0.786 and 0.464) or a 1 kHz tone with a floor 40 dB below it. The APB master
+writes at random cycles, including the last cycle before a strobe and the
+strobe cycle. The output sinks stall at random and for long stretches.
 
 Parameter sets
 --------------
@@ -73,6 +82,14 @@ Parameter sets
 The ERLE runs use four channels and a short slot table because a second of
 channel time at the shipped frame length would take too long in simulation. The
 channel arithmetic does not depend on the number of channels or the slot table.
+The comfort-noise level runs on the same set, because the full 64 ms tail sets
+how long the far end must be quiet before the background is taken. The other
+processor tests run on the mid set, where the short tail converges in tens of
+milliseconds and the far end counts as quiet 4 ms after it stops.
+
+The processor bench runs with 4 channels of 16 taps (``nlp``) and with 32
+channels of 8 taps (``nlpwide``), so that every frame phase from 0 to 31 closes
+a block.
 
 Tests
 -----
@@ -150,6 +167,54 @@ Tests
    * - ``clear_while_frozen``
      - mid
      - A commanded clear while frozen and while bypassed is held until release
+   * - ``nlp``
+     - nlp, nlpwide
+     - Every Sout write, its ``nlp_stat`` value and timing against the processor
+       model, with the far-end, detector and tone results at random delays
+       within their budgets, the reciprocal stalled at random, gating, ramps,
+       fades, missing samples, restarts, resets inside a record or refit, and
+       refits that succeed or are skipped. Sout within 180 cycles of
+       ``rec_taken``, ``nlp_idle`` again within 200 and ``nlp_busy`` low within
+       1,000 cycles of the closing record. It also writes every refit for
+       ``cng_check``.
+   * - ``cng_check``
+     - model
+     - Every refit of the ``nlp`` runs repeated bit-exactly in Python and
+       compared with a floating-point Levinson-Durbin on the same
+       autocorrelations (each coefficient within 0.005 and the prediction
+       error power within 0.1 dB when it is at least 1/16 of R[0]), every
+       accepted filter stable, and the comfort-noise power of the fit within
+       0.5 dB of ``bg/64`` when ``g`` is 64 or more
+   * - ``cng_level``
+     - erle
+     - Comfort-noise level target at ERL 6 dB with far-end spurts and pauses,
+       two narrowband and two wideband channels. The background power is the
+       mean square of the plant's near-end noise, and the comfort-noise power
+       is the mean square of Sout over the samples where the model's residual
+       weight ``w`` is 0 and a fit is in use, after 0.5 s. The two must agree
+       within 2 dB, and the normalized lags 1 and 2 of Sout there must be
+       within 0.1 of the background's
+   * - ``nlp_gating``
+     - mid
+     - The gate closes on far-end speech and opens at its end and on double
+       talk, the processor switched off by ``CH_NLP_ENABLE`` and a bypass that
+       fades Sout to Sin and back. No weight moves by more than its ramp step in
+       one sample, and a bypassed Sout equals Sin once the fade is over
+   * - ``nlp_reversal``
+     - mid
+     - An answer tone with phase reversals, started while comfort noise plays,
+       switches the processor off and disables the canceller, and Sout
+       crossfades to Sin and then equals it
+   * - ``cng_refit_timing``
+     - mid
+     - The first accepted refit of a narrowband and a wideband channel comes
+       from the block closed in a frame of the channel's phase, is used from
+       the next frame, and ``CH_STATE.CNG_FIT`` reads one from the frame after
+   * - ``cng_tone_background``
+     - mid
+     - A pure tone with a low floor as background, an ill-conditioned fit: the
+       comfort noise never reaches full scale and stays within 6 dB of the
+       background
 
 Assertions
 ----------
@@ -228,6 +293,4 @@ and each becomes a test when its unit is built.
    * - An echo-path jump during double talk
      - No tap is written while frozen, and the filter reconverges after the
        double talk ends
-   * - A phase reversal while comfort noise plays
-     - The canceller is disabled and Sout crossfades to Sin
 

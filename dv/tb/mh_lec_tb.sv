@@ -3,6 +3,7 @@
 module mh_lec_tb;
   import mh_tb_pkg::*;
   import mh_tb_tests_pkg::*;
+  import mh_tb_nlp_tests_pkg::*;
 
   parameter integer NUM_CHANNELS = 32;
   parameter integer MAX_TAPS = 1024;
@@ -132,6 +133,7 @@ module mh_lec_tb;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     env  = new(NUM_CHANNELS, MAX_TAPS, SLOT_FIRST, SLOT_PITCH, seed);
     test = mh_tb_create_test(test_name);
+    if (test == null) test = mh_tb_create_nlp_test(test_name);
     if (test == null) begin
       env.log.fatal($sformatf("unknown test '%s' (give +TEST=<name>)", test_name));
       finish_test();

@@ -11,16 +11,36 @@ package mh_plant_pkg;
     real noise_db;
     int  near_kind;
     real near_dbfs;
+    int  noise_kind;
   } mh_plant_cfg_t;
 
   localparam int FarWhite = 0;
   localparam int FarSpeech = 1;
   localparam int FarSilence = 2;
   localparam int FarPulse = 3;
+  localparam int FarSpurts = 4;
+  localparam int FarAnswer = 5;
 
   localparam int NearNone = 0;
   localparam int NearSpeech = 1;
   localparam int NearClipped = 2;
+
+  // Near-end background: white, white through a fixed two-pole filter, or a tone
+  localparam int NoiseWhite = 0;
+  localparam int NoiseColoured = 1;
+  localparam int NoiseTone = 2;
+  localparam real ColourA1 = -1.1;
+  localparam real ColourA2 = 0.4;
+  localparam real NoiseToneHz = 1000.0;
+  localparam real NoiseToneFloorDb = 40.0;
+
+  // Far-end spurts of white noise, and the answer tone with its phase reversals
+  localparam real SpurtMinS = 0.25;
+  localparam real SpurtMaxS = 0.6;
+  localparam real PauseMinS = 0.35;
+  localparam real PauseMaxS = 0.9;
+  localparam real AnswerHz = 2100.0;
+  localparam real ReversalS = 0.45;
 
   localparam real Pi = 3.14159265358979323846;
   localparam real FullScale = 32768.0;
@@ -229,6 +249,18 @@ package mh_plant_pkg;
     mh_plant_rng noise_rng;
     mh_plant_talker far_talker;
     mh_plant_talker near_talker;
+    mh_plant_rng spurt_rng;
+    real spurt_min_s;
+    real spurt_max_s;
+    real pause_min_s;
+    real pause_max_s;
+    bit far_on;
+    int far_left;
+    real colour_state[2];
+    real colour_gain;
+    longint noise_index;
+    longint answer_index;
+    real answer_sign;
 
     function new(int unsigned seed, mh_plant_cfg_t cfg);
       channel_seed = seed;
@@ -249,6 +281,76 @@ package mh_plant_pkg;
       foreach (history[i]) history[i] = 0;
       position = 0;
       draw_path(seed, cfg.delay_ms);
+      spurt_rng = new(seed, 7);
+      spurt_min_s = SpurtMinS;
+      spurt_max_s = SpurtMaxS;
+      pause_min_s = PauseMinS;
+      pause_max_s = PauseMaxS;
+      far_on = 1'b1;
+      far_left = $rtoi(spurt_rng.range(SpurtMinS, SpurtMaxS) * fs);
+      colour_state = '{0.0, 0.0};
+      colour_gain = colour_norm();
+      noise_index = 0;
+      answer_index = 0;
+      answer_sign = 1.0;
+    endfunction
+
+    // Gain that gives the two-pole filter unit power, from its impulse response
+    function real colour_norm();
+      real y1;
+      real y2;
+      real value;
+      real energy;
+      y1 = 0.0;
+      y2 = 0.0;
+      energy = 0.0;
+      for (int n = 0; n < 400; n++) begin
+        value = ((n == 0) ? 1.0 : 0.0) - ColourA1 * y1 - ColourA2 * y2;
+        y2 = y1;
+        y1 = value;
+        energy += value * value;
+      end
+      return 1.0 / $sqrt(energy);
+    endfunction
+
+    // Background sample with unit power
+    function real background();
+      real value;
+      case (channel_cfg.noise_kind)
+        NoiseColoured: begin
+          value = noise_rng.gauss() - ColourA1 * colour_state[0] - ColourA2 * colour_state[1];
+          colour_state[1] = colour_state[0];
+          colour_state[0] = value;
+          return colour_gain * value;
+        end
+        NoiseTone: begin
+          value = $sqrt(2.0) * $sin(2.0 * Pi * NoiseToneHz * real'(noise_index) / fs);
+          noise_index++;
+          return value + (10.0 ** (-NoiseToneFloorDb / 20.0)) * noise_rng.gauss();
+        end
+        default: return noise_rng.gauss();
+      endcase
+    endfunction
+
+    // White noise in spurts, with pauses long enough for the background to be seen
+    function real spurt_sample();
+      if (far_left <= 0) begin
+        far_on = !far_on;
+        far_left = $rtoi((far_on ? spurt_rng.range(spurt_min_s, spurt_max_s)
+                                 : spurt_rng.range(pause_min_s, pause_max_s)) * fs);
+      end
+      far_left--;
+      return far_on ? far_rms * far_rng.gauss() : 0.0;
+    endfunction
+
+    // Answer tone at the far-end level, reversing its phase every 450 ms
+    function real answer_sample();
+      real value;
+      if (answer_index > 0 && answer_index % $rtoi(ReversalS * fs) == 0) answer_sign = -answer_sign;
+      value = answer_sign * far_rms * $sqrt(2.0) *
+          $sin(2.0 * Pi * AnswerHz * real'(answer_index) / fs);
+      answer_index++;
+      return value;
     endfunction
 
     // Sparse path: pure delay, then a decaying tail of random sign. The
@@ -307,6 +409,8 @@ package mh_plant_pkg;
     function void set_far_kind(int kind);
       channel_cfg.far_kind = kind;
       pulse_phase = 0;
+      answer_index = 0;
+      answer_sign = 1.0;
     endfunction
 
     // A clipped talker is rebuilt 10 dB above full scale and starts talking at once
@@ -330,6 +434,8 @@ package mh_plant_pkg;
         FarWhite: far_sample = far_rms * far_rng.gauss();
         FarSpeech: far_sample = far_talker.next();
         FarSilence: far_sample = 0.0;
+        FarSpurts: far_sample = spurt_sample();
+        FarAnswer: far_sample = answer_sample();
         FarPulse: begin
           far_sample = (pulse_phase == 0) ? pulse_height : 0.0;
           far_sample += pulse_noise_rms * far_rng.gauss();
@@ -357,7 +463,7 @@ package mh_plant_pkg;
         default: near = 0.0;
       endcase
 
-      noise = noise_rms * noise_rng.gauss();
+      noise = noise_rms * background();
       sin   = sat16_round(echo + near + noise);
     endfunction
   endclass

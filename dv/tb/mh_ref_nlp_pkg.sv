@@ -44,6 +44,7 @@ package mh_ref_nlp_pkg;
 
   typedef struct {
     shortint sout;
+    bit      on;
     bit      gate;
     bit      fit;
     bit      closed;
@@ -416,6 +417,7 @@ package mh_ref_nlp_pkg;
       mixed = (longint'(w) * residual + longint'(Unity - w) * noise + (64'sd1 <<< 15)) >>> 16;
 
       out.sout = shortint'(mixed);
+      out.on = on;
       out.gate = gate;
       out.fit = fit;
       out.qualified = q;

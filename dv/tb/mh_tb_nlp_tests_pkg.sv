@@ -1,0 +1,676 @@
+// Nonlinear processor and comfort-noise tests
+
+`include "mh_defs.vh"
+
+// Cycle counts are longint and sizes int, and the mix is intended throughout
+/* verilator lint_off WIDTHEXPAND */
+
+package mh_tb_nlp_tests_pkg;
+
+  import mh_ref_pkg::*;
+  import mh_ref_nlp_pkg::*;
+  import mh_plant_pkg::*;
+  import mh_tb_pkg::*;
+  import mh_tb_tests_pkg::*;
+
+  localparam real CngLevelTarget = 2.0;
+  localparam real ShapeTolerance = 0.1;
+  localparam real ToneLevelBound = 6.0;
+  localparam int MinNoiseSamples = 1000;
+  localparam int WeightUnity = 65536;
+
+  // Follows every Sout beat with the model's processor state and the plant's sample
+  class mh_tb_cng_observer extends mh_tb_observer;
+    mh_tb_traffic traffic;
+    mh_tb_log log;
+    mh_ref_result_t pending[MaxChannels][$];
+    bit measuring;
+    int attack[MaxChannels];
+    int release_step[MaxChannels];
+    int fade[MaxChannels];
+
+    // Background from the plant, over every measured sample
+    real bg_lag[MaxChannels][3];
+    real bg_prev[MaxChannels][2];
+    longint bg_count[MaxChannels];
+
+    // Comfort noise on Sout, over runs of samples with the gate fully closed
+    real cn_lag[MaxChannels][3];
+    real cn_prev[MaxChannels][2];
+    longint cn_run[MaxChannels];
+    longint cn_count[MaxChannels];
+    longint cn_saturated[MaxChannels];
+
+    // Gate and crossfade events
+    bit have_last[MaxChannels];
+    mh_ref_result_t last[MaxChannels];
+    longint closings[MaxChannels];
+    longint opened_by_talk[MaxChannels];
+    longint opened_by_far[MaxChannels];
+    longint opened_by_off[MaxChannels];
+    longint fades_out[MaxChannels];
+    longint fades_in[MaxChannels];
+    longint jumps[MaxChannels];
+    longint sin_samples[MaxChannels];
+    longint sin_mismatches[MaxChannels];
+    longint index[MaxChannels];
+
+    // Answer tone and reversal
+    longint answer_at[MaxChannels];
+    longint reversal_at[MaxChannels];
+    bit noise_at_answer[MaxChannels];
+    bit noise_at_reversal[MaxChannels];
+    longint sin_from[MaxChannels];
+    longint fit_from_frame[MaxChannels];
+
+    function new(mh_tb_traffic traffic, mh_tb_log log);
+      this.traffic = traffic;
+      this.log = log;
+      measuring = 1'b0;
+      for (int c = 0; c < MaxChannels; c++) begin
+        attack[c] = 16'h0200;
+        release_step[c] = 16'h0800;
+        fade[c] = 16'h0400;
+        for (int k = 0; k < 3; k++) begin
+          bg_lag[c][k] = 0.0;
+          cn_lag[c][k] = 0.0;
+        end
+        bg_prev[c] = '{0.0, 0.0};
+        cn_prev[c] = '{0.0, 0.0};
+        bg_count[c] = 0;
+        cn_run[c] = 0;
+        cn_count[c] = 0;
+        cn_saturated[c] = 0;
+        have_last[c] = 1'b0;
+        closings[c] = 0;
+        opened_by_talk[c] = 0;
+        opened_by_far[c] = 0;
+        opened_by_off[c] = 0;
+        fades_out[c] = 0;
+        fades_in[c] = 0;
+        jumps[c] = 0;
+        sin_samples[c] = 0;
+        sin_mismatches[c] = 0;
+        index[c] = 0;
+        answer_at[c] = -1;
+        reversal_at[c] = -1;
+        noise_at_answer[c] = 1'b0;
+        noise_at_reversal[c] = 1'b0;
+        sin_from[c] = -1;
+        fit_from_frame[c] = -1;
+      end
+    endfunction
+
+    virtual function void processed(int channel, int subframe, mh_ref_result_t result);
+      pending[channel].push_back(result);
+    endfunction
+
+    function bit playing(mh_ref_result_t result);
+      return result.nlp.w == 0 && result.nlp.fit;
+    endfunction
+
+    // Weights move by at most their step per sample
+    function void check_ramps(int channel, mh_ref_result_t result);
+      int step_w;
+      int step_v;
+      if (!have_last[channel]) return;
+      step_w = result.nlp.w - last[channel].nlp.w;
+      step_v = result.nlp.v - last[channel].nlp.v;
+      if (step_w > release_step[channel] || -step_w > attack[channel] ||
+          step_v > fade[channel] || -step_v > fade[channel]) begin
+        jumps[channel]++;
+      end
+    endfunction
+
+    function void count_events(int channel, mh_ref_result_t result);
+      mh_ref_result_t previous;
+      if (!have_last[channel]) return;
+      previous = last[channel];
+      if (!previous.nlp.gate && result.nlp.gate) closings[channel]++;
+      if (previous.nlp.gate && !result.nlp.gate) begin
+        if (!result.nlp.on) opened_by_off[channel]++;
+        else if (result.dt) opened_by_talk[channel]++;
+        else if (!result.far_active) opened_by_far[channel]++;
+      end
+      if (previous.nlp.v == WeightUnity && result.nlp.v < WeightUnity) fades_out[channel]++;
+      if (previous.nlp.v == 0 && result.nlp.v > 0) fades_in[channel]++;
+      if (!previous.answer && result.answer && answer_at[channel] < 0) begin
+        answer_at[channel] = index[channel];
+        noise_at_answer[channel] = playing(previous);
+      end
+      if (!previous.reversal && result.reversal && reversal_at[channel] < 0) begin
+        reversal_at[channel] = index[channel];
+        noise_at_reversal[channel] = playing(previous);
+      end
+    endfunction
+
+    virtual function void delivered(int stream, mh_tb_entry_t entry, bit [15:0] data,
+                                    longint cycle);
+      mh_tb_sample_t sample;
+      mh_ref_result_t result;
+      int channel;
+      real value;
+      if (stream != Sout) return;
+      channel = int'(entry.user[5:1]);
+      if (pending[channel].size() == 0 || traffic.kept[channel].size() == 0) begin
+        log.error($sformatf("Sout beat of channel %0d without a model result or plant sample",
+                            channel));
+        return;
+      end
+      result = pending[channel].pop_front();
+      sample = traffic.kept[channel].pop_front();
+      if (sample.sin != entry.d) begin
+        log.error($sformatf("channel %0d sample %0d out of step with the plant", channel,
+                            index[channel]));
+      end
+      check_ramps(channel, result);
+      count_events(channel, result);
+
+      // Sin through once both crossfades are over
+      if (result.nlp.v == 0 && result.nlp.w == WeightUnity) begin
+        sin_samples[channel]++;
+        if (shortint'(data) != entry.d) sin_mismatches[channel]++;
+        if (sin_from[channel] < 0) sin_from[channel] = index[channel];
+      end
+      if (result.nlp.fit && fit_from_frame[channel] < 0) begin
+        fit_from_frame[channel] = index[channel];
+      end
+
+      if (measuring) begin
+        // Background of the plant
+        value = sample.noise;
+        bg_lag[channel][0] += value * value;
+        bg_lag[channel][1] += value * bg_prev[channel][0];
+        bg_lag[channel][2] += value * bg_prev[channel][1];
+        bg_prev[channel][1] = bg_prev[channel][0];
+        bg_prev[channel][0] = value;
+        bg_count[channel]++;
+
+        // Comfort noise where the gate is fully closed
+        if (playing(result)) begin
+          value = real'(shortint'(data));
+          cn_lag[channel][0] += value * value;
+          if (cn_run[channel] >= 1) cn_lag[channel][1] += value * cn_prev[channel][0];
+          if (cn_run[channel] >= 2) cn_lag[channel][2] += value * cn_prev[channel][1];
+          cn_prev[channel][1] = cn_prev[channel][0];
+          cn_prev[channel][0] = value;
+          cn_run[channel]++;
+          cn_count[channel]++;
+          if (shortint'(data) == 16'sh7fff || shortint'(data) == 16'sh8000) cn_saturated[channel]++;
+        end else begin
+          cn_run[channel] = 0;
+        end
+      end
+      last[channel] = result;
+      have_last[channel] = 1'b1;
+      index[channel]++;
+    endfunction
+
+    function real db(real value);
+      if (value <= 0.0) return -999.0;
+      return 10.0 * $log10(value);
+    endfunction
+
+    function real background_db(int channel);
+      if (bg_count[channel] == 0) return -999.0;
+      return db(bg_lag[channel][0] / real'(bg_count[channel]));
+    endfunction
+
+    function real noise_db(int channel);
+      if (cn_count[channel] == 0) return -999.0;
+      return db(cn_lag[channel][0] / real'(cn_count[channel]));
+    endfunction
+
+    function real background_lag(int channel, int lag);
+      if (bg_lag[channel][0] <= 0.0) return 0.0;
+      return bg_lag[channel][lag] / bg_lag[channel][0];
+    endfunction
+
+    function real noise_lag(int channel, int lag);
+      if (cn_lag[channel][0] <= 0.0) return 0.0;
+      return cn_lag[channel][lag] / cn_lag[channel][0];
+    endfunction
+  endclass
+
+  // Shared setup of the processor tests
+  virtual class mh_tb_nlp_test extends mh_tb_test;
+    mh_tb_cng_observer cng;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    function void use_nlp_plant(int channel, int far_kind, real erl_db, real delay_ms,
+                                bit wideband, real noise_db, int noise_kind);
+      mh_plant_channel plant;
+      use_plant(channel, far_kind, -15.0, erl_db, delay_ms, wideband, noise_db);
+      plant = plant_of(channel);
+      if (plant == null) return;
+      plant.channel_cfg.noise_kind = noise_kind;
+    endfunction
+
+    // Shorter spurts and pauses for the short tail of the mid set
+    function void short_spurts(int channel);
+      mh_plant_channel plant;
+      plant = plant_of(channel);
+      if (plant == null) return;
+      plant.spurt_min_s = 0.08;
+      plant.spurt_max_s = 0.16;
+      plant.pause_min_s = 0.08;
+      plant.pause_max_s = 0.16;
+      plant.far_left = $rtoi(0.1 * plant.fs);
+    endfunction
+
+    function void observe();
+      env.traffic.keep_samples = 1'b1;
+      cng = new(env.traffic, env.log);
+      env.frame.observer = cng;
+    endfunction
+
+    function mh_ref_nlp model_of(int channel);
+      return env.frame.channel_model[channel].nlp;
+    endfunction
+
+    task run_frames(int count, string label);
+      for (int f = 1; f <= count; f++) begin
+        wait_frames(1);
+        if (f % 800 == 0) note($sformatf("%s: %0d ms of %0d", label, f / 8, count / 8));
+      end
+    endtask
+
+    function void report_refits(int channel);
+      mh_ref_nlp nlp;
+      nlp = model_of(channel);
+      note($sformatf(
+           "channel %0d refits: skipped %0d, R[0] zero %0d, rejected %0d, accepted %0d, installed %0d",
+           channel, nlp.refits[FitSkipped], nlp.refits[FitZero], nlp.refits[FitRejected],
+           nlp.refits[FitAccepted], nlp.installs));
+    endfunction
+
+    // Level and shape of the comfort noise against the plant's background
+    function void check_noise(int channel, string label, real level_limit, bit check_shape);
+      real level;
+      real lag_difference[3];
+      level = cng.noise_db(channel) - cng.background_db(channel);
+      for (int k = 1; k <= 2; k++) begin
+        lag_difference[k] = cng.noise_lag(channel, k) - cng.background_lag(channel, k);
+      end
+      note($sformatf(
+           "channel %0d (%s): background %.2f dB, comfort noise %.2f dB over %0d samples, difference %.2f dB",
+           channel, label, cng.background_db(channel), cng.noise_db(channel),
+           cng.cn_count[channel], level));
+      note($sformatf(
+           "channel %0d: normalized lags 1 and 2 of the background %.3f %.3f, of the comfort noise %.3f %.3f",
+           channel, cng.background_lag(channel, 1), cng.background_lag(channel, 2),
+           cng.noise_lag(channel, 1), cng.noise_lag(channel, 2)));
+      check(cng.cn_count[channel] >= MinNoiseSamples, $sformatf(
+            "channel %0d: only %0d comfort-noise samples with the gate closed", channel,
+            cng.cn_count[channel]));
+      check(level <= level_limit && level >= -level_limit, $sformatf(
+            "channel %0d: comfort noise %.2f dB from the background, limit %.1f dB", channel,
+            level, level_limit));
+      check(cng.cn_saturated[channel] == 0, $sformatf(
+            "channel %0d: %0d comfort-noise samples at full scale", channel,
+            cng.cn_saturated[channel]));
+      if (check_shape) begin
+        for (int k = 1; k <= 2; k++) begin
+          check(lag_difference[k] <= ShapeTolerance && lag_difference[k] >= -ShapeTolerance,
+                $sformatf("channel %0d: lag %0d of the comfort noise differs by %.3f, limit %.2f",
+                          channel, k, lag_difference[k], ShapeTolerance));
+        end
+      end
+      check(cng.jumps[channel] == 0, $sformatf(
+            "channel %0d: %0d weight steps larger than the ramp", channel, cng.jumps[channel]));
+    endfunction
+  endclass
+
+  // Comfort-noise level and shape at ERL 6 dB, far-end spurts, four channels
+  class mh_tb_test_cng_level extends mh_tb_nlp_test;
+    int settle;
+
+    function new();
+      super.new("cng_level");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      settle = plusarg_int("SETTLE", 2000);
+      frames = plusarg_int("FRAMES", 8000);
+      if (!$test$plusargs("PERIOD=")) env.set_period(3500);
+      set_watchdog(settle + frames + 8);
+    endfunction
+
+    virtual task run();
+      bit [31:0] enable;
+      bit [31:0] wideband;
+      real delay[4];
+      int kind[4];
+      string name;
+
+      if (!require_sizes(4, 1024, 64, 16)) return;
+      wait_reset_done();
+
+      // Channels 0 and 1 narrowband, 2 and 3 wideband, all at ERL 6 dB
+      delay = '{10.0, 30.0, 20.0, 40.0};
+      kind = '{NoiseColoured, NoiseWhite, NoiseColoured, NoiseColoured};
+      enable = 32'h0F;
+      wideband = 32'h0C;
+      for (int c = 0; c < 4; c++) begin
+        use_nlp_plant(c, FarSpurts, 6.0, delay[c], wideband[c], 40.0, kind[c]);
+      end
+      observe();
+      set_channels(enable, wideband, 0, 0);
+      write_check(`MH_REG_CH_NLP_ENABLE, enable);
+      start_run();
+
+      run_frames(settle, "settling");
+      check_quiet("settled");
+      cng.measuring = 1'b1;
+      run_frames(frames, "measuring");
+      check_quiet("end");
+
+      for (int c = 0; c < 4; c++) begin
+        name = $sformatf("%s, %s background", wideband[c] ? "wideband" : "narrowband",
+                         (kind[c] == NoiseWhite) ? "white" : "coloured");
+        report_refits(c);
+        check(model_of(c).installs > 0, $sformatf("channel %0d: no refit was installed", c));
+        check_noise(c, name, CngLevelTarget, 1'b1);
+      end
+    endtask
+  endclass
+
+  // Gate closing and opening with ramps, double talk, a register and a bypass fade
+  class mh_tb_test_nlp_gating extends mh_tb_nlp_test;
+    function new();
+      super.new("nlp_gating");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = plusarg_int("FRAMES", 6400);
+      half_period();
+      set_watchdog(frames + 8);
+    endfunction
+
+    virtual task run();
+      bit [31:0] enable;
+      bit [31:0] wideband;
+      mh_plant_channel plant;
+      int segment;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+
+      // Channels 0 and 1 with near-end speech, 2 and 3 with background only
+      enable = 32'h0F;
+      wideband = 32'h0A;
+      for (int c = 0; c < 4; c++) begin
+        use_nlp_plant(c, FarSpurts, 10.0, 1.0 + 0.5 * c, wideband[c], 45.0,
+                      (c % 2 == 0) ? NoiseColoured : NoiseWhite);
+        short_spurts(c);
+      end
+      for (int c = 0; c < 2; c++) begin
+        plant = plant_of(c);
+        if (plant == null) return;
+        plant.channel_cfg.near_kind = NearSpeech;
+        plant.near_talker = new(32'(seed) * 17 + 32'(c), 4, wideband[c] ? 16000.0 : 8000.0,
+                                dbfs_to_rms(-20.0));
+      end
+      observe();
+      set_channels(enable, wideband, 0, 0);
+      write_check(`MH_REG_CH_NLP_ENABLE, enable);
+      start_run();
+
+      // Plain gating, then the processor off for channel 2 and a bypass of channel 3
+      segment = frames / 4;
+      run_frames(2 * segment, "gating");
+      check_quiet("gating");
+      note("processor off on channel 2, canceller bypassed on channel 3");
+      write_check(`MH_REG_CH_NLP_ENABLE, enable & ~32'h04);
+      write_check(`MH_REG_CH_BYPASS, 32'h08);
+      run_frames(segment, "processor off and bypass");
+      note("processor on and bypass released");
+      write_check(`MH_REG_CH_NLP_ENABLE, enable);
+      write_check(`MH_REG_CH_BYPASS, 32'h00);
+      run_frames(segment, "released");
+      check_quiet("end");
+
+      for (int c = 0; c < 4; c++) begin
+        note($sformatf(
+             "channel %0d: %0d gate closings, opened by double talk %0d, by the far end %0d, by a register or tone %0d, fades out %0d and in %0d",
+             c, cng.closings[c], cng.opened_by_talk[c], cng.opened_by_far[c],
+             cng.opened_by_off[c], cng.fades_out[c], cng.fades_in[c]));
+        check(cng.closings[c] > 0, $sformatf("channel %0d: the gate never closed", c));
+        check(cng.opened_by_far[c] > 0, $sformatf(
+              "channel %0d: the gate never opened at the end of far-end speech", c));
+        check(cng.jumps[c] == 0, $sformatf(
+              "channel %0d: %0d weight steps larger than the ramp", c, cng.jumps[c]));
+        report_refits(c);
+      end
+      for (int c = 0; c < 2; c++) begin
+        check(cng.opened_by_talk[c] > 0, $sformatf(
+              "channel %0d: double talk never opened the gate", c));
+      end
+      check(cng.opened_by_off[2] > 0, "channel 2: the register never opened the gate");
+      check(cng.fades_out[3] > 0 && cng.fades_in[3] > 0,
+            "channel 3: the bypass did not fade out and back in");
+      check(cng.sin_samples[3] > 0, "channel 3: Sout never reached Sin under the bypass");
+      check(cng.sin_mismatches[3] == 0, $sformatf(
+            "channel 3: %0d bypassed Sout samples differ from Sin", cng.sin_mismatches[3]));
+    endtask
+  endclass
+
+  // Answer tone with phase reversals arriving while comfort noise plays
+  class mh_tb_test_nlp_reversal extends mh_tb_nlp_test;
+    localparam int Tone = 0;
+    int settle;
+    int min_blocks;
+
+    function new();
+      super.new("nlp_reversal");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      settle = plusarg_int("SETTLE", 1600);
+      min_blocks = plusarg_int("MIN_BLOCKS", 5);
+      frames = plusarg_int("FRAMES", 4400);
+      half_period();
+      set_watchdog(settle + frames + 8);
+    endfunction
+
+    virtual task run();
+      mh_plant_channel plant;
+      bit started;
+      longint tone_index;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+
+      use_nlp_plant(Tone, FarSpurts, 10.0, 1.0, 1'b0, 45.0, NoiseWhite);
+      use_nlp_plant(1, FarSpurts, 10.0, 2.0, 1'b1, 45.0, NoiseColoured);
+      short_spurts(Tone);
+      short_spurts(1);
+      observe();
+      set_channels(32'h03, 32'h02, 0, 0);
+      write_check(`MH_REG_CH_NLP_ENABLE, 32'h03);
+      write_check(`MH_REG_CH_TONE_ENABLE, 32'h03);
+      write_check(`MH_REG_TONE_TIMING, 32'h0032_2800 | 32'(min_blocks & 8'hFF));
+      start_run();
+
+      // Converge and fit, then start the tone on a frame where comfort noise plays
+      run_frames(settle, "settling");
+      plant = plant_of(Tone);
+      if (plant == null) return;
+      started = 1'b0;
+      for (int f = 0; f < 2000 && !started; f++) begin
+        wait_frames(1);
+        if (cng.have_last[Tone] && cng.playing(cng.last[Tone])) begin
+          plant.set_far_kind(FarAnswer);
+          started = 1'b1;
+        end
+      end
+      check(started, "comfort noise never played on the tone channel");
+      if (!started) return;
+      tone_index = cng.index[Tone] + env.traffic.kept[Tone].size();
+      note($sformatf("answer tone starts at sample %0d while comfort noise plays", tone_index));
+      run_frames(frames, "answer tone");
+      check_quiet("end");
+
+      note($sformatf(
+           "ANSWER at sample %0d (comfort noise playing %0d), REVERSAL at sample %0d (comfort noise playing %0d), Sout = Sin from sample %0d",
+           cng.answer_at[Tone], cng.noise_at_answer[Tone], cng.reversal_at[Tone],
+           cng.noise_at_reversal[Tone], cng.sin_from[Tone]));
+      check(cng.answer_at[Tone] >= tone_index, "the answer tone was not detected");
+      check(cng.reversal_at[Tone] >= tone_index, "no phase reversal disabled the canceller");
+      check(cng.noise_at_answer[Tone] || cng.noise_at_reversal[Tone],
+            "comfort noise had stopped before the tone was detected");
+      check(cng.sin_from[Tone] > cng.reversal_at[Tone], "Sout never crossfaded to Sin");
+      check(cng.sin_samples[Tone] > 100, $sformatf(
+            "only %0d samples of Sout = Sin after the reversal", cng.sin_samples[Tone]));
+      check(cng.sin_mismatches[Tone] == 0, $sformatf(
+            "%0d samples with both crossfades over differ from Sin", cng.sin_mismatches[Tone]));
+      check(cng.jumps[Tone] == 0, $sformatf(
+            "%0d weight steps larger than the ramp", cng.jumps[Tone]));
+      report_refits(Tone);
+    endtask
+  endclass
+
+  // CNG_FIT reads set from the frame after the first accepted refit is first used
+  class mh_tb_test_cng_refit_timing extends mh_tb_nlp_test;
+    function new();
+      super.new("cng_refit_timing");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = plusarg_int("FRAMES", 400);
+      set_watchdog(frames + 8);
+    endfunction
+
+    virtual task run();
+      bit [31:0] state;
+      longint read_frame[2];
+      longint fit_frame[2];
+      longint close_frame[2];
+      mh_ref_nlp nlp;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+
+      // Background only, so the first block with enough samples fits
+      use_nlp_plant(0, FarSilence, 10.0, 1.0, 1'b0, 45.0, NoiseColoured);
+      use_nlp_plant(1, FarSilence, 10.0, 1.0, 1'b1, 45.0, NoiseWhite);
+      for (int c = 0; c < 2; c++) begin
+        read_frame[c] = -1;
+        fit_frame[c] = -1;
+        close_frame[c] = -1;
+      end
+      observe();
+      set_channels(32'h03, 32'h02, 0, 0);
+      write_check(`MH_REG_CH_NLP_ENABLE, 32'h03);
+      start_run();
+
+      // Read CH_STATE in every frame, which the register model checks against the snapshot
+      for (int f = 1; f <= frames; f++) begin
+        wait_frames(1);
+        wait_cycles(env.period / 2);
+        for (int c = 0; c < 2; c++) begin
+          nlp = model_of(c);
+          if (fit_frame[c] < 0 && nlp.fit) begin
+            fit_frame[c] = env.frame.frames_since_reset - 1;
+            close_frame[c] = nlp.pending_fit.frame;
+          end
+          read(channel_reg(c, `MH_REG_CH_STATE), state);
+          if (read_frame[c] < 0 && state[`MH_STATE_CNG_FIT]) begin
+            read_frame[c] = env.frame.frames_since_reset - 1;
+          end
+        end
+      end
+
+      for (int c = 0; c < 2; c++) begin
+        note($sformatf(
+             "channel %0d: block closed in frame %0d, fit first used in frame %0d, CNG_FIT first read in frame %0d",
+             c, close_frame[c], fit_frame[c], read_frame[c]));
+        check(fit_frame[c] >= 0, $sformatf("channel %0d: no refit was installed", c));
+        check(close_frame[c] % 80 == c, $sformatf(
+              "channel %0d: the fit came from a block closed in frame %0d", c, close_frame[c]));
+        check(fit_frame[c] == close_frame[c] + 1, $sformatf(
+              "channel %0d: fit first used in frame %0d, block closed in frame %0d", c,
+              fit_frame[c], close_frame[c]));
+        check(read_frame[c] == fit_frame[c] + 1, $sformatf(
+              "channel %0d: CNG_FIT first read in frame %0d, expected %0d", c, read_frame[c],
+              fit_frame[c] + 1));
+        report_refits(c);
+      end
+    endtask
+  endclass
+
+  // Ill-conditioned background: a pure tone with a floor 40 dB below it
+  class mh_tb_test_cng_tone_background extends mh_tb_nlp_test;
+    function new();
+      super.new("cng_tone_background");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = plusarg_int("FRAMES", 4800);
+      half_period();
+      set_watchdog(frames + 8);
+    endfunction
+
+    virtual task run();
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+      use_nlp_plant(0, FarSpurts, 10.0, 1.0, 1'b0, 35.0, NoiseTone);
+      use_nlp_plant(1, FarSpurts, 10.0, 2.0, 1'b1, 35.0, NoiseTone);
+      short_spurts(0);
+      short_spurts(1);
+      observe();
+      set_channels(32'h03, 32'h02, 0, 0);
+      write_check(`MH_REG_CH_NLP_ENABLE, 32'h03);
+      start_run();
+      run_frames(frames / 4, "settling");
+      cng.measuring = 1'b1;
+      run_frames(frames - frames / 4, "measuring");
+      check_quiet("end");
+      for (int c = 0; c < 2; c++) begin
+        report_refits(c);
+        check(model_of(c).installs > 0, $sformatf("channel %0d: no refit was installed", c));
+        check_noise(c, (c == 0) ? "narrowband tone" : "wideband tone", ToneLevelBound, 1'b0);
+      end
+    endtask
+  endclass
+
+  function automatic mh_tb_test mh_tb_create_nlp_test(string name);
+    case (name)
+      "cng_level": begin
+        mh_tb_test_cng_level test;
+        test = new();
+        return test;
+      end
+      "nlp_gating": begin
+        mh_tb_test_nlp_gating test;
+        test = new();
+        return test;
+      end
+      "nlp_reversal": begin
+        mh_tb_test_nlp_reversal test;
+        test = new();
+        return test;
+      end
+      "cng_refit_timing": begin
+        mh_tb_test_cng_refit_timing test;
+        test = new();
+        return test;
+      end
+      "cng_tone_background": begin
+        mh_tb_test_cng_tone_background test;
+        test = new();
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
