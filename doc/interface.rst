@@ -1208,9 +1208,48 @@ Processor timing
 ``mh_nlp`` writes Sout no later than 180 cycles after ``rec_taken`` and has
 finished the record, context writes included, no later than 200 cycles after
 it. The refit of a block is finished, and the processor's busy signal is low,
-no more than 1,000 cycles after the record that closed it. ``nlp_busy`` is one
-of the conditions of the engine's idle state, so every refit ends within the
-frame in which it starts.
+no more than 1,000 cycles after the record that closed it. ``nlp_busy`` rises
+no later than the cycle of ``sout_wr_valid`` for that record. It is one of the
+conditions of the engine's idle state, so every refit ends within the frame in
+which it starts. A rise of ``nlp_busy`` after the frame's first idle cycle is a
+design error, which an assertion checks, and it would be ignored until the next
+accepted strobe.
+
+Frame 0 is the frame that the first accepted strobe after reset starts, so the
+block of channel c first closes at its first record after accepted strobe
+c + 1.
+
+The processor takes a record only while ``nlp_idle`` is high. From the cycle of
+``rec_taken`` on it takes the first ``norm_far_valid``, ``dtd_stat_valid`` and
+``tone_done`` pulse of the record, in any order. It reads ``dtd_freeze`` at the
+bit of ``dtd_stat_channel`` in the cycle of ``dtd_stat_valid``, and
+``tone_nlp_off`` at the bit of the record's channel in the cycle of
+``tone_done``. The configuration is read while the record is in progress, up
+to its Sout. Counted from the cycle of ``rec_taken``, with ``f``, ``t_d`` and
+``t_t`` the cycles of the three pulses, the ports show:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - ``nlp_idle`` low
+     - 1
+   * - ``nlp_busy`` high, for a record that closes a block
+     - 1, until the cycle in which the refit finishes
+   * - Refit request of a closed block
+     - 10
+   * - ``sout_wr_valid`` and ``nlp_stat_valid``
+     - ``max(43, f + 27, t_d + 10, t_t + 10)``
+   * - ``nlp_idle`` high again
+     - 12 cycles after ``sout_wr_valid``
+
+Every closing record starts a refit, so ``nlp_busy`` also rises for a block
+with too few qualifying samples. A successful refit is held until the next
+accepted strobe. From the cycle after that strobe ``nlp_idle`` stays low until
+the fit is stored in the channel's context, which takes 3 cycles once the
+record in progress, if any, has finished. A restart of the channel before then
+discards the fit.
 
 Performance
 -----------
@@ -1984,7 +2023,9 @@ are:
 
 ``dtd_stat_valid``, ``dtd_epc`` and ``dtd_diverge`` pulse in the cycle of
 ``dtd_done`` or earlier, and ``dtd_freeze`` already shows the record's ``dt``
-in that cycle. ``tone_answer`` and ``tone_reversal`` pulse in the cycle of
+in that cycle. ``dtd_done`` and ``dtd_stat_valid`` still pulse for a record
+whose writes and events a restart discards, because ``mh_norm`` waits for
+``dtd_done``. ``tone_answer`` and ``tone_reversal`` pulse in the cycle of
 ``tone_done`` or earlier.
 ``tone_stat_valid`` pulses in the cycle of ``tone_done`` or earlier, and
 ``tone_nlp_off`` and ``tone_disable`` already show the record's flags in the

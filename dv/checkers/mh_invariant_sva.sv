@@ -19,6 +19,10 @@ module mh_invariant_sva #(
     input logic [31:0] cfg_far_floor,
     input logic [31:0] chan_restart,
     input logic [31:0] chan_clear,
+    input logic [31:0] dtd_freeze,
+    input logic [31:0] tone_disable,
+    input logic                dtd_clear_valid,
+    input logic [`MH_CH_W-1:0] dtd_clear_channel,
 
     input logic                  job_valid,
     input logic [  `MH_CH_W-1:0] job_channel,
@@ -91,8 +95,9 @@ module mh_invariant_sva #(
   // Mode that the pass of a starting job must take
   always_comb begin
     job_in_range = 32'(job_channel) < NUM_CHANNELS;
-    job_disabled = cfg_bypass[job_channel];
-    job_frozen   = cfg_freeze[job_channel] || !(job_in_range && adapt_reg[job_channel]);
+    job_disabled = cfg_bypass[job_channel] || tone_disable[job_channel];
+    job_frozen   = cfg_freeze[job_channel] || dtd_freeze[job_channel] ||
+        !(job_in_range && adapt_reg[job_channel]);
     job_pending  = !job_in_range || clear_pending_reg[job_channel];
     if (job_disabled || job_frozen) begin
       job_mode = job_pending ? `MH_MODE_HOLD_ZERO : `MH_MODE_HOLD;
@@ -118,7 +123,8 @@ module mh_invariant_sva #(
         end
 
         // A request in the cycle of the clearing pass keeps the flag set
-        if (chan_restart[c] || chan_clear[c]) begin
+        if (chan_restart[c] || chan_clear[c] ||
+            (dtd_clear_valid && 32'(dtd_clear_channel) == c)) begin
           clear_pending_reg[c] <= 1'b1;
         end else if (job_valid && 32'(job_channel) == c && job_mode == `MH_MODE_CLEAR) begin
           clear_pending_reg[c] <= 1'b0;
@@ -357,6 +363,10 @@ bind mh_lec mh_invariant_sva #(
     .cfg_far_floor(cfg_far_floor),
     .chan_restart(chan_restart),
     .chan_clear(chan_clear),
+    .dtd_freeze(dtd_freeze),
+    .tone_disable(tone_disable),
+    .dtd_clear_valid(dtd_clear_valid),
+    .dtd_clear_channel(dtd_clear_channel),
     .job_valid(job_valid),
     .job_channel(job_channel),
     .job_wideband(job_wideband),
