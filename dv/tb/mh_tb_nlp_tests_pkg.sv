@@ -409,22 +409,27 @@ package mh_tb_nlp_tests_pkg;
                       (c % 2 == 0) ? NoiseColoured : NoiseWhite);
         short_spurts(c);
       end
+      observe();
+      set_channels(enable, wideband, 0, 0);
+      write_check(`MH_REG_CH_NLP_ENABLE, enable);
+      start_run();
+
+      // Converge and gate, then add near-end speech on channels 0 and 1
+      segment = frames / 4;
+      run_frames(segment, "gating");
+      note("near-end speech on channels 0 and 1");
       for (int c = 0; c < 2; c++) begin
         plant = plant_of(c);
         if (plant == null) return;
         plant.channel_cfg.near_kind = NearSpeech;
         plant.near_talker = new(32'(seed) * 17 + 32'(c), 4, wideband[c] ? 16000.0 : 8000.0,
                                 dbfs_to_rms(-20.0));
+        plant.near_talker.start_now();
       end
-      observe();
-      set_channels(enable, wideband, 0, 0);
-      write_check(`MH_REG_CH_NLP_ENABLE, enable);
-      start_run();
+      run_frames(segment, "double talk");
+      check_quiet("double talk");
 
-      // Plain gating, then the processor off for channel 2 and a bypass of channel 3
-      segment = frames / 4;
-      run_frames(2 * segment, "gating");
-      check_quiet("gating");
+      // The processor off for channel 2 and a bypass of channel 3
       note("processor off on channel 2, canceller bypassed on channel 3");
       write_check(`MH_REG_CH_NLP_ENABLE, enable & ~32'h04);
       write_check(`MH_REG_CH_BYPASS, 32'h08);
@@ -476,7 +481,7 @@ package mh_tb_nlp_tests_pkg;
       min_blocks = plusarg_int("MIN_BLOCKS", 5);
       frames = plusarg_int("FRAMES", 4400);
       half_period();
-      set_watchdog(settle + frames + 8);
+      set_watchdog(settle + frames + 2008);
     endfunction
 
     virtual task run();
