@@ -29,13 +29,14 @@ The plant stands in for the analog side. Each channel has a far-end source
 echo path with a pure delay of up to 40 ms and a short dispersive tail scaled to
 an ERL of 6 to 20 dB, a near-end talker (speech-like or full-scale clipped) and
 near-end noise at a set level below the far end. The far end can also send
-white-noise spurts of 0.25 to 0.6 s with pauses of 0.35 to 0.9 s (0.08 to
-0.16 s each on the mid set), or a 2100 Hz answer tone whose phase reverses
-every 450 ms. The near-end noise is white, coloured (white noise through the
-fixed filter 1/(1 - 1.1 z^-1 + 0.4 z^-2), whose normalized lags 1 and 2 are
-0.786 and 0.464) or a 1 kHz tone with a floor 40 dB below it. The APB master
-writes at random cycles, including the last cycle before a strobe and the
-strobe cycle. The output sinks stall at random and for long stretches.
+white-noise spurts with pauses (0.15 to 0.3 s and 0.3 to 0.45 s in
+``cng_level``, 0.08 to 0.16 s each on the mid set), or a 2100 Hz answer tone
+whose phase reverses every 450 ms. The near-end noise is white, coloured (white
+noise through the fixed filter 1/(1 - 1.1 z^-1 + 0.4 z^-2), whose normalized
+lags 1 and 2 are 0.786 and 0.464) or a 1 kHz tone with a floor 40 dB below it.
+The APB master writes at random cycles, including the last cycle before a
+strobe and the strobe cycle. The output sinks stall at random and for long
+stretches.
 
 Parameter sets
 --------------
@@ -191,9 +192,9 @@ Tests
        two narrowband and two wideband channels. The background power is the
        mean square of the plant's near-end noise, and the comfort-noise power
        is the mean square of Sout over the samples where the model's residual
-       weight ``w`` is 0 and a fit is in use, after 0.5 s. The two must agree
-       within 2 dB, and the normalized lags 1 and 2 of Sout there must be
-       within 0.1 of the background's
+       weight ``w`` is 0 and a fit is in use, both over 0.8 s after 0.2 s. The
+       two must agree within 2 dB, and the normalized lags 1 and 2 of Sout
+       there must be within 0.1 of the background's
    * - ``nlp_gating``
      - mid
      - The gate closes on far-end speech and opens at its end and on double

@@ -249,16 +249,22 @@ package mh_tb_nlp_tests_pkg;
       plant.channel_cfg.noise_kind = noise_kind;
     endfunction
 
-    // Shorter spurts and pauses for the short tail of the mid set
-    function void short_spurts(int channel);
+    // Spurt and pause lengths in seconds, with a first spurt of the shortest length
+    function void set_spurts(int channel, real spurt_min, real spurt_max, real pause_min,
+                             real pause_max);
       mh_plant_channel plant;
       plant = plant_of(channel);
       if (plant == null) return;
-      plant.spurt_min_s = 0.08;
-      plant.spurt_max_s = 0.16;
-      plant.pause_min_s = 0.08;
-      plant.pause_max_s = 0.16;
-      plant.far_left = $rtoi(0.1 * plant.fs);
+      plant.spurt_min_s = spurt_min;
+      plant.spurt_max_s = spurt_max;
+      plant.pause_min_s = pause_min;
+      plant.pause_max_s = pause_max;
+      plant.far_left = $rtoi(spurt_min * plant.fs);
+    endfunction
+
+    // Shorter spurts and pauses for the short tail of the mid set
+    function void short_spurts(int channel);
+      set_spurts(channel, 0.08, 0.16, 0.08, 0.16);
     endfunction
 
     function void observe();
@@ -334,8 +340,8 @@ package mh_tb_nlp_tests_pkg;
 
     virtual function void configure();
       super.configure();
-      settle = plusarg_int("SETTLE", 2000);
-      frames = plusarg_int("FRAMES", 8000);
+      settle = plusarg_int("SETTLE", 1600);
+      frames = plusarg_int("FRAMES", 6400);
       if (!$test$plusargs("PERIOD=")) env.set_period(3500);
       set_watchdog(settle + frames + 8);
     endfunction
@@ -357,6 +363,7 @@ package mh_tb_nlp_tests_pkg;
       wideband = 32'h0C;
       for (int c = 0; c < 4; c++) begin
         use_nlp_plant(c, FarSpurts, 6.0, delay[c], wideband[c], 40.0, kind[c]);
+        set_spurts(c, 0.15, 0.3, 0.3, 0.45);
       end
       observe();
       set_channels(enable, wideband, 0, 0);
