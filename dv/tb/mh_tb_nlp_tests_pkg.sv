@@ -396,7 +396,7 @@ package mh_tb_nlp_tests_pkg;
       super.configure();
       frames = plusarg_int("FRAMES", 6400);
       half_period();
-      set_watchdog(frames + 8);
+      set_watchdog(frames + 808);
     endfunction
 
     virtual task run();
@@ -436,7 +436,11 @@ package mh_tb_nlp_tests_pkg;
       run_frames(segment, "double talk");
       check_quiet("double talk");
 
-      // The processor off for channel 2 and a bypass of channel 3
+      // The processor off for channel 2 while its gate is closed, and a bypass of channel 3
+      for (int f = 0; f < 800; f++) begin
+        if (cng.have_last[2] && cng.last[2].nlp.gate) break;
+        wait_frames(1);
+      end
       note("processor off on channel 2, canceller bypassed on channel 3");
       write_check(`MH_REG_CH_NLP_ENABLE, enable & ~32'h04);
       write_check(`MH_REG_CH_BYPASS, 32'h08);
