@@ -563,7 +563,7 @@ module mh_nlp_tb #(
     value = near_end + residual;
     plan.in.e = clamp16(value);
     plan.in.d = clamp16(value + ((talk[channel] != TalkQuiet) ? 8000.0 * gauss() : 30.0 * gauss()));
-    if (chance(5)) plan.in.e = chance(500) ? 16'sh7fff : 16'sh8000;
+    if (back_kind[channel] != BackSilent && chance(5)) plan.in.e = chance(500) ? 16'sh7fff : 16'sh8000;
     if (chance(5)) plan.in.d = chance(500) ? 16'sh7fff : 16'sh8000;
 
     // Missing samples carry the zero of the missing input
@@ -848,7 +848,11 @@ module mh_nlp_tb #(
     end
     progress("reset and first strobes");
 
-    // Register defaults, the reciprocal stalled only by the step computation
+    // Register defaults, the reciprocal stalled only by the step computation. Channel 0 starts
+    // with a silent background, so that a block with R[0] = 0 closes.
+    back_kind[0] = BackSilent;
+    talk[0] = TalkQuiet;
+    talk_left[0] = 250;
     phase_traffic("default settings", 400 * scale, 8, 0);
 
     // Random settings, channel changes and a stalled reciprocal
