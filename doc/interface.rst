@@ -564,11 +564,12 @@ The detector processes a record that is not missing in this order::
     Pyd = leak(Pyd, y*d, SMOOTH)                 47-bit signed
 
     # Geigel test confirmed by NCC
-    hit = (|d| << 15) >= THETA * M               |-2^15| = 2^15
-    if far = 0:                     hang = 0,         dt = 0
-    elif hit and ncc(Pyd, Pd, Py):  hang = HANGOVER,  dt = 1
-    elif hang > 0:                  hang = hang - 1,  dt = 1
-    else:                           dt = 0
+    hit     = (|d| << 15) >= THETA * M           |-2^15| = 2^15
+    trained = peak >= TRAINED * 256              signed, peak before this record
+    if far = 0:                                 hang = 0,         dt = 0
+    elif hit and trained and ncc(Pyd, Pd, Py):  hang = HANGOVER,  dt = 1
+    elif hang > 0:                              hang = hang - 1,  dt = 1
+    else:                                       dt = 0
 
     # raised step
     if boost > 0: boost = boost - 1
@@ -603,6 +604,14 @@ and is reported as ``CH_STATE.DOUBLE_TALK``. A confirmed hit keeps the flag set
 for HANGOVER further samples. The flag is clear while the far end is inactive,
 because those passes are frozen anyway and a Geigel hit on far-end silence
 would otherwise reach into the next far-end burst.
+
+A hit is confirmed only once the channel is trained, that is once its ERLE has
+reached TRAINED dB since the last restart, clear or divergence (an echo-path
+change restarts the peak from the current ERLE). Before that the echo estimate
+carries too little of the echo to tell echo from near-end speech, and a
+confirmed hit would freeze the very adaptation that trains it. At an ERL of
+6 dB the echo itself often reaches the Geigel threshold, so without this rule
+a cleared channel can stay frozen for many frames.
 
 The cross-correlation test ``Pyd^2 <= NCC_T2 * Pd * Py / 2^16`` is made on
 16-bit mantissas. ``norm(V)`` and the MSB index are as in Step scalars::
@@ -850,6 +859,12 @@ With the defaults, the consecutive-block test tolerates a frequency offset
 below 25 Hz and the bridged test one below 12.5 Hz, because the residual
 advance must stay under 90 degrees.
 
+ABS must be nonzero. With ABS = 0 a silent block qualifies and signals, so a
+channel raises ANSWER on silence and is never released. The configuration is
+read when the record is taken. A record that raises ANSWER or REVERSAL and
+releases it again (possible only after a change of MIN_BLOCKS or TONE_RELEASE)
+leaves the flag clear and sets no status bit.
+
 Detector context
 ~~~~~~~~~~~~~~~~
 
@@ -1091,14 +1106,14 @@ The processor handles each record in this order::
     repeat 16 times:
         lfsr = (lfsr >> 1) xor (0x80200003 if lfsr[0] = 1, else 0)
     u   = lfsr[15:0] as a signed value
-    x   = (g * u) >>> 17
+    x   = (g * u + 2^16) >>> 17
     fb  = sum of a[i] * c[i] for i = 1 .. 6                 exact
     cn  = sat_16(x - ((fb + 2^14) >>> 15))
     c[6..2] = c[5..1], c[1] = cn
 
     # decisions
     on   = en and not off and not dis
-    gate = on and far and not dt and (ERL + ERLE >= THRESHOLD)
+    gate = on and fit and far and not dt and (ERL + ERLE >= THRESHOLD)
     vt   = 0 if dis, else 65536
     wt   = 0 if gate, else 65536
     v    = min(v + FADE, vt) if v < vt, else max(v - FADE, vt)
@@ -1109,7 +1124,10 @@ The processor handles each record in this order::
     Sout = (w*res + (65536 - w)*cn + 2^15) >>> 16
 
 ``ps - bg`` is a signed difference and ``>>>`` floors it, so the background
-moves toward ``ps`` by at least one unit while they differ. ERL + ERLE is a
+moves toward ``ps`` by at least one unit while they differ. A FADE, ATTACK or
+RELEASE of zero is taken as 65536, which switches in one sample. The excitation
+is rounded rather than floored, because a mean offset in x would be amplified
+by the DC gain of a low-pass fit. ERL + ERLE is a
 17-bit signed sum compared with the signed THRESHOLD. Both mixes are convex, so
 Sout never leaves the 16-bit range.
 
@@ -1124,8 +1142,8 @@ Gating and crossfades
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``w`` is the weight of the residual against the comfort noise. While the far
-end talks alone, with the combined loss ERL + ERLE at or above THRESHOLD, the
-gate closes and ``w`` falls by ATTACK per sample, so the residual echo fades
+end talks alone, with the combined loss ERL + ERLE at or above THRESHOLD and
+a comfort-noise level known from a refit, the gate closes and ``w`` falls by ATTACK per sample, so the residual echo fades
 into comfort noise. Near-end speech (double talk), the end of far-end activity,
 a register or a tone turning the processor off opens the gate, and ``w`` rises
 by RELEASE per sample. ``v`` is the weight of e(n) against d(n). When a pass is
@@ -1156,16 +1174,18 @@ phase of frame k is ``k mod 80``. The 10 ms block of channel c closes at the
 channel's first record in every frame whose phase is c. That record hands the
 block to the refit and starts the next block, so at most one channel refits per
 frame, and the blocks of a channel are 80 frames long. The refit runs in the
-background and changes nothing unless it succeeds. A successful refit installs
-``a[1..6]``, ``g`` and sets ``fit``. The new fit is used from the channel's
+background. A block with enough qualifying samples installs ``a[1..6]`` and
+``g`` and sets ``fit``, and a block with too few changes nothing. The new fit is used from the channel's
 first record after the next accepted strobe, whatever the time at which the
 refit finishes.
 
 The refit of a block with R, count and bg does::
 
-    if count < max(MIN_QUALIFY, 1):   keep the previous fit
+    if count < max(MIN_QUALIFY, 1):   keep the previous fit and stop
+    flat = 0
 
-    # normalize
+    # normalize (R[0] = 0 gives a flat filter)
+    if R[0] = 0:  flat = 1, skip to the gain
     j    = MSB index of R[0]
     r[i] = R[i] >>> (j - 22) if j >= 22, else R[i] << (22 - j)     i = 0 .. 6
     r[0] = r[0] + (r[0] >> 9)
@@ -1176,7 +1196,7 @@ The refit of a block with R, count and bg does::
         acc     = r[m] + ((sum of a[i] * r[m-i] for i = 1 .. m-1) + 2^14) >>> 15
         (rr,kk) = recip(E)
         kq      = -((acc * rr + 2^kk) >>> (kk + 1))
-        if kq <= -32768 or kq >= 32768:   keep the previous fit
+        if kq <= -32768 or kq >= 32768:   flat = 1, skip to the gain
         a[i]    = sat_21(a[i] + ((kq * a[m-i] + 2^14) >>> 15))  for i = 1 .. m-1,
                   all from the values before this step
         a[m]    = kq
@@ -1185,17 +1205,21 @@ The refit of a block with R, count and bg does::
         rho     = (rho * f) >> 16
 
     # excitation gain
+    if flat:  a[1..6] = 0, rho = 65536
     g = isqrt((3 * bg * rho) >> 18)
+    install a[1..6] and g, fit = 1
 
 ``recip`` is the shared reciprocal of Step scalars, reached through the
 low-priority port, and ``isqrt`` is the integer square root (floor). ``kq`` is
 the reflection coefficient in Q1.15, ``rho`` is the prediction error power
 relative to ``r[0]`` in Q0.16, and ``acc`` is below 2^31 in magnitude. The
 guard on ``kq`` keeps the all-pole filter stable, because every reflection
-coefficient of an accepted fit has a magnitude below one. A block with too few
-qualifying samples, with R[0] = 0 or with a rejected reflection coefficient
-keeps the previous fit, and a fresh channel has ``g = 0`` and a flat filter, so
-it sends silence in place of comfort noise until its first successful refit.
+coefficient of an accepted fit has a magnitude below one. A block with R[0] = 0
+or with a rejected reflection coefficient still sets the level, with a flat
+filter, so a background that falls to silence is followed. A block with too
+few qualifying samples keeps the previous fit. A fresh channel has ``g = 0``, a
+flat filter and ``fit`` clear, and its gate stays open until its first refit,
+so the residual passes rather than silence.
 
 The level follows from the uniform excitation u, whose variance is 2^30/3.
 The excitation x then has the power ``bg * rho / 64``, and the all-pole filter
@@ -1579,9 +1603,10 @@ accepted strobe like the other SH registers.
      - [15:0] THETA, Geigel threshold factor, Q1.15; [31:16] HANGOVER, samples
    * - 0x084
      - DTD_NCC
-     - 0x0096_C000
+     - 0x0696_C000
      - [15:0] NCC_T2, squared correlation threshold, Q0.16; [19:16] SMOOTH,
-       detector power shift; [23:20] TRACK, tracking power shift
+       detector power shift; [23:20] TRACK, tracking power shift; [31:24]
+       TRAINED, ERLE in whole dB from which Geigel hits are confirmed
    * - 0x088
      - EPC_DETECT
      - 0x0190_0600
@@ -2011,8 +2036,10 @@ are:
    * - ``mh_norm``
      - ``dtd_idle``, ``tone_idle``, ``nlp_idle``, ``dtd_done``,
        ``tone_done``, ``dtd_freeze``, ``dtd_boost``, ``dtd_clear_valid``,
-       ``dtd_clear_channel``, ``tone_disable``, ``cfg_epc_boost``
-     - ``norm_far_valid``, ``norm_far_active``
+       ``dtd_clear_channel``, ``tone_disable``, ``cfg_epc_boost``,
+       ``lp_recip_req``, ``lp_recip_in``
+     - ``norm_far_valid``, ``norm_far_active``, ``lp_recip_ready``,
+       ``lp_recip_valid``, ``lp_recip_mant``, ``lp_recip_exp``
    * - ``mh_frame``
      - ``nlp_busy``, and ``sout_wr_*`` from ``mh_nlp``
      -
@@ -2021,6 +2048,9 @@ are:
        ``tone_reversal``, ``tone_stat_*``, ``nlp_stat_*``
      - every ``cfg_`` bus above
 
+Every tail unit pulses its done and stat signals exactly once for every record
+it takes, including a missing record and a record of a channel whose tone
+disabler is not enabled, which change nothing else.
 ``dtd_stat_valid``, ``dtd_epc`` and ``dtd_diverge`` pulse in the cycle of
 ``dtd_done`` or earlier, and ``dtd_freeze`` already shows the record's ``dt``
 in that cycle. ``dtd_done`` and ``dtd_stat_valid`` still pulse for a record
@@ -2048,7 +2078,7 @@ before it answers the channel's next job.
    * - ``nlp_busy``
      - nlp
      - frame
-     - High while a refit is in progress
+     - High while a record or a refit is in progress (see Processor timing)
    * - ``sout_wr_valid``, ``sout_wr_channel``, ``sout_wr_subframe``,
        ``sout_wr_data``
      - nlp
