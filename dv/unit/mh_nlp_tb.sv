@@ -233,6 +233,7 @@ module mh_nlp_tb #(
   longint records_ramping = 0;
   longint records_fading = 0;
   longint records_qualified = 0;
+  longint records_noise_heard = 0;
   longint records_off = 0;
   longint close_same_frame = 0;
   longint recip_requests = 0;
@@ -313,6 +314,7 @@ module mh_nlp_tb #(
     if (item.out.w != 0 && item.out.w != Unity) records_ramping++;
     if (item.out.v != 0 && item.out.v != Unity) records_fading++;
     if (item.out.qualified) records_qualified++;
+    if (item.out.w != Unity && item.out.fit && item.out.noise != 0) records_noise_heard++;
     if (flight.subframe && model[channel].closed_frame == model[channel].frame &&
         model[channel].refit_ran)
       close_same_frame++;
@@ -818,7 +820,7 @@ module mh_nlp_tb #(
     accepted = 0;
     ready_policy = ReadyStep;
     missing_permille = 20;
-    toggle_permille = 4;
+    toggle_permille = 2;
     default_config = 1'b1;
     next_enable = 32'hFFFF_FFFF;
     next_gate = 32'h0400_1200;
@@ -878,6 +880,11 @@ module mh_nlp_tb #(
     next_back = 32'h0040_0008;
     phase_traffic("default settings again", 100 * scale, 8, 0);
 
+    // A fast attack and few restarts, so that gated records play fitted noise
+    next_ramp = 32'h0800_4000;
+    toggle_permille = 1;
+    phase_traffic("fast attack", 250 * scale, 8, 0);
+
     // Drain
     strobe(32'h0, next_enable, next_gate, next_ramp, next_back, next_cng, 0);
     repeat (RefitBudget + 10) tick();
@@ -889,6 +896,7 @@ module mh_nlp_tb #(
              records_full_noise);
     $display("ramping %0d, fading %0d, qualified %0d, close then subframe 1 in a frame %0d",
              records_ramping, records_fading, records_qualified, close_same_frame);
+    $display("records with fitted comfort noise in Sout %0d", records_noise_heard);
     $display("refits: skipped %0d, R[0] zero %0d, rejected %0d, accepted %0d",
              refit_outcomes[FitSkipped], refit_outcomes[FitZero], refit_outcomes[FitRejected],
              refit_outcomes[FitAccepted]);
@@ -902,6 +910,7 @@ module mh_nlp_tb #(
     if (records_missing == 0 || records_disabled == 0 || records_off == 0)
       fail("missing, disabled or off records never ran");
     if (refit_outcomes[FitAccepted] == 0) fail("no refit succeeded");
+    if (records_noise_heard < 100) fail("fitted comfort noise reached Sout in fewer than 100 records");
     if (refit_outcomes[FitSkipped] == 0) fail("no refit was skipped for too few samples");
     if (refit_outcomes[FitZero] == 0) fail("no block with R[0] = 0 closed");
     if (recip_requests == 0) fail("the reciprocal port was never used");
