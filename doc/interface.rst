@@ -277,6 +277,7 @@ the step scalars of every job of the frame have been written and no comfort
 noise refit is in progress. Its first idle cycle is the latest of the cycle
 after the last ``sout_wr_valid``, the second cycle after the last
 ``step_done`` of the frame and the cycle after ``nlp_busy`` was last high.
+In a frame without jobs (no channel enabled) the first idle cycle is T0 + 2.
 ``FRAME_LOAD`` holds the number of cycles from T0 to the first idle cycle of the
 last accepted frame.
 
@@ -1231,13 +1232,12 @@ Processor timing
 
 ``mh_nlp`` writes Sout no later than 180 cycles after ``rec_taken`` and has
 finished the record, context writes included, no later than 200 cycles after
-it. The refit of a block is finished, and the processor's busy signal is low,
-no more than 1,000 cycles after the record that closed it. ``nlp_busy`` rises
-no later than the cycle of ``sout_wr_valid`` for that record. It is one of the
-conditions of the engine's idle state, so every refit ends within the frame in
-which it starts. A rise of ``nlp_busy`` after the frame's first idle cycle is a
-design error, which an assertion checks, and it would be ignored until the next
-accepted strobe.
+it. The refit of a block is finished no more than 1,000 cycles after the record
+that closed it. ``nlp_busy`` rises in the cycle after ``rec_taken`` of every
+record and stays high until the record's context writes and any refit that it
+started are finished. ``nlp_busy`` is one of the conditions of the engine's
+idle state, so every record and every refit ends within the frame in which it
+starts, and a restart never meets the processor's unfinished work.
 
 Frame 0 is the frame that the first accepted strobe after reset starts, so the
 block of channel c first closes at its first record after accepted strobe
@@ -1259,8 +1259,9 @@ to its Sout. Counted from the cycle of ``rec_taken``, with ``f``, ``t_d`` and
      - Cycle
    * - ``nlp_idle`` low
      - 1
-   * - ``nlp_busy`` high, for a record that closes a block
-     - 1, until the cycle in which the refit finishes
+   * - ``nlp_busy`` high
+     - 1, until 11 cycles after ``sout_wr_valid`` or, for a record that closes
+       a block, until the cycle in which the refit finishes, whichever is later
    * - Refit request of a closed block
      - 10
    * - ``sout_wr_valid`` and ``nlp_stat_valid``
@@ -1268,11 +1269,10 @@ to its Sout. Counted from the cycle of ``rec_taken``, with ``f``, ``t_d`` and
    * - ``nlp_idle`` high again
      - 12 cycles after ``sout_wr_valid``
 
-Every closing record starts a refit, so ``nlp_busy`` also rises for a block
-with too few qualifying samples. A successful refit is held until the next
-accepted strobe. From the cycle after that strobe ``nlp_idle`` stays low until
-the fit is stored in the channel's context, which takes 3 cycles once the
-record in progress, if any, has finished. A restart of the channel before then
+Every closing record starts a refit, also for a block with too few qualifying
+samples. A refit that installs a fit is held until the next accepted strobe,
+and ``nlp_idle`` is low in the 4 cycles after that strobe while the fit is
+stored in the channel's context. A restart of the channel in that time
 discards the fit.
 
 Performance
@@ -1400,9 +1400,9 @@ clears the bit.
 
 ``irq`` is registered. Outside reset, ``irq`` in cycle c is the OR of
 ``IRQ_STATUS & IRQ_ENABLE`` as a read in cycle c - 1 would return them. An
-event whose bit is enabled therefore raises ``irq`` in cycle t + N + 2, and a
-write to ``IRQ_STATUS`` or ``IRQ_ENABLE`` whose access phase is in cycle a
-changes ``irq`` in cycle a + 2 at the earliest.
+event whose bit is enabled therefore raises ``irq`` in cycle t + N + 2, and
+``irq`` follows a write to ``IRQ_STATUS`` or ``IRQ_ENABLE`` whose access phase
+is in cycle a from cycle a + 2 on.
 
 ``FRAME_LOAD`` changes at the end of the engine's first idle cycle of a frame.
 A read of ``STATUS`` in cycle c returns ``ENGINE_BUSY`` = 1 when c is T0 of an
@@ -1411,13 +1411,14 @@ accepted strobe or any later cycle before that frame's first idle cycle.
 The detector events (EPC and DIVERGE from the double-talk detector, TONE_ANSWER
 and TONE_REVERSAL from the tone disabler) are internal, and software sees them
 only through the registers. ``EPC_COUNT``, ``DIVERGE_COUNT`` and the status bit
-change at the end of the cycle of the unit's event pulse. The pulse comes no
-later than the unit's done pulse for the record that declared the event, so the
-registers change no later than the end of cycle ``rec_taken`` + 120 of that
-record, and a read in cycle ``rec_taken`` + 121 or later returns the new value.
-The engine becomes idle only after every done pulse of its frame, so every
-detector event of a frame is in the registers before the frame's first idle
-cycle, and before ``STATUS.ENGINE_BUSY`` reads zero.
+change at the end of the cycle p of the unit's event pulse (t = p and N = 0 in
+the rule above), so an enabled bit raises ``irq`` in cycle p + 2. The pulse
+comes no later than the unit's done pulse for the record that declared the
+event, so the registers change no later than the end of cycle ``rec_taken`` +
+120 of that record, and a read in cycle ``rec_taken`` + 121 or later returns
+the new value. The engine becomes idle only after every done pulse of its
+frame, so every detector event of a frame is in the registers before the
+frame's first idle cycle, and before ``STATUS.ENGINE_BUSY`` reads zero.
 
 Per-channel statistics (``CH_STATE``, ``CH_POWER``, ``CH_L1``, ``CH_ERLE``,
 ``CH_TONE``) are snapshots taken at the end of T0 of each accepted strobe, so a
