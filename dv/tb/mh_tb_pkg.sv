@@ -936,6 +936,7 @@ package mh_tb_pkg;
 
     // Counts over the whole run, kept across resets
     longint frames_accepted;
+    longint frames_since_reset;
     longint strobes_ignored;
     longint samples_processed;
     longint beats_delivered[2];
@@ -1000,8 +1001,10 @@ package mh_tb_pkg;
       end
       for (int c = 0; c < MaxChannels; c++) begin
         channel_model[c].restart(1'b0);
+        channel_model[c].nlp.reset();
         live_valid[c] = 1'b0;
       end
+      frames_since_reset = 0;
       any_accepted = 1'b0;
       t0 = 0;
       next_slot = 2 * num_channels;
@@ -1069,7 +1072,9 @@ package mh_tb_pkg;
       next_slot = 0;
       frames_accepted++;
 
-      // Restart and clear channels
+      // Install finished refits and number the frame, then restart and clear channels
+      for (int c = 0; c < num_channels; c++) channel_model[c].nlp.strobe(frames_since_reset);
+      frames_since_reset++;
       for (int c = 0; c < num_channels; c++) begin
         if (enable[c] && (!old_enable[c] || old_wideband[c] != wideband[c])) begin
           channel_model[c].restart(wideband[c]);
