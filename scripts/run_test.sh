@@ -1,11 +1,39 @@
 #!/usr/bin/env bash
-# Run one simulation and record its exit status in the log
+# Run one simulation and decide its verdict from the exit status and the result line
 log=$1
 shift
 name=$(basename "$log" .log)
+test=${name%%@*}
+limit=${TEST_TIMEOUT:-3600}
 start=$(date +%s)
-"$@" > "$log" 2>&1
+
+echo "run: $name started"
+timeout --kill-after=30 "$limit" "$@" > "$log" 2>&1
 status=$?
 echo "EXIT $status" >> "$log"
-echo "run: $name finished in $(( $(date +%s) - start )) s with exit $status"
+seconds=$(($(date +%s) - start))
+
+# A crash, a time-out or a missing result line is a failure
+reason=""
+if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+  reason="timed out after $limit s"
+elif [ "$status" -ge 128 ]; then
+  reason="killed by signal $((status - 128))"
+elif [ "$status" -ne 0 ]; then
+  reason="exit status $status"
+elif grep -q "FAILED" "$log"; then
+  reason="a check failed"
+elif ! grep -Eq "^TEST $test PASSED|^[1-9][0-9]* passed, 0 failed$" "$log"; then
+  reason="no result line"
+fi
+
+if [ -z "$reason" ]; then
+  echo "RESULT PASSED" >> "$log"
+  echo "run: $name passed in $seconds s"
+  echo "1 passed, 0 failed"
+else
+  echo "RESULT FAILED: $reason" >> "$log"
+  echo "run: $name FAILED in $seconds s ($reason)"
+  echo "0 passed, 1 failed"
+fi
 exit 0

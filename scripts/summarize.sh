@@ -11,8 +11,8 @@ for test in "$@"; do
   log="$logs/${test//:/_}.log"
   name=${test%%@*}
   verdict=FAILED
-  if [ -f "$log" ] && grep -q "^EXIT 0$" "$log"; then
-    if grep -Eq "^TEST $name PASSED|^[0-9]+ passed, 0 failed$|^ipnlms_float: [0-9]+ passed, 0 failed$" "$log"; then
+  if [ -f "$log" ] && grep -q "^EXIT 0$" "$log" && ! grep -q "FAILED" "$log"; then
+    if grep -Eq "^TEST $name PASSED|^(ipnlms_float: )?[1-9][0-9]* passed, 0 failed$" "$log"; then
       verdict=PASSED
     fi
   fi
@@ -25,11 +25,15 @@ for test in "$@"; do
     else
       unexpected=$((unexpected + 1))
       echo "FAILED: $test ($log)"
-      [ -f "$log" ] && grep -E "FAILED|Error|Assertion|fatal" "$log" | head -5
+      if [ -f "$log" ]; then
+        grep -E "FAILED|Error|Assertion|fatal|^EXIT" "$log" | head -5
+      else
+        echo "  no log"
+      fi
     fi
   fi
   printf '%-32s %s\n' "$test" "$verdict"
 done
 
-echo "test: $passed passed, $failed failed"
+echo "$passed passed, $failed failed"
 [ "$unexpected" -eq 0 ]
