@@ -277,6 +277,7 @@ the step scalars of every job of the frame have been written and no comfort
 noise refit is in progress. Its first idle cycle is the latest of the cycle
 after the last ``sout_wr_valid``, the second cycle after the last
 ``step_done`` of the frame and the cycle after ``nlp_busy`` was last high.
+In a frame without jobs (no channel enabled) the first idle cycle is T0 + 2.
 ``FRAME_LOAD`` holds the number of cycles from T0 to the first idle cycle of the
 last accepted frame.
 
@@ -850,6 +851,12 @@ With the defaults, the consecutive-block test tolerates a frequency offset
 below 25 Hz and the bridged test one below 12.5 Hz, because the residual
 advance must stay under 90 degrees.
 
+ABS must be nonzero. With ABS = 0 a silent block qualifies and signals, so a
+channel raises ANSWER on silence and is never released. The configuration is
+read when the record is taken. A record that raises ANSWER or REVERSAL and
+releases it again (possible only after a change of MIN_BLOCKS or TONE_RELEASE)
+leaves the flag clear and sets no status bit.
+
 Detector context
 ~~~~~~~~~~~~~~~~
 
@@ -1387,13 +1394,14 @@ accepted strobe or any later cycle before that frame's first idle cycle.
 The detector events (EPC and DIVERGE from the double-talk detector, TONE_ANSWER
 and TONE_REVERSAL from the tone disabler) are internal, and software sees them
 only through the registers. ``EPC_COUNT``, ``DIVERGE_COUNT`` and the status bit
-change at the end of the cycle of the unit's event pulse. The pulse comes no
-later than the unit's done pulse for the record that declared the event, so the
-registers change no later than the end of cycle ``rec_taken`` + 120 of that
-record, and a read in cycle ``rec_taken`` + 121 or later returns the new value.
-The engine becomes idle only after every done pulse of its frame, so every
-detector event of a frame is in the registers before the frame's first idle
-cycle, and before ``STATUS.ENGINE_BUSY`` reads zero.
+change at the end of the cycle p of the unit's event pulse (t = p and N = 0 in
+the rule above), so an enabled bit raises ``irq`` in cycle p + 2. The pulse
+comes no later than the unit's done pulse for the record that declared the
+event, so the registers change no later than the end of cycle ``rec_taken`` +
+120 of that record, and a read in cycle ``rec_taken`` + 121 or later returns
+the new value. The engine becomes idle only after every done pulse of its
+frame, so every detector event of a frame is in the registers before the
+frame's first idle cycle, and before ``STATUS.ENGINE_BUSY`` reads zero.
 
 Per-channel statistics (``CH_STATE``, ``CH_POWER``, ``CH_L1``, ``CH_ERLE``,
 ``CH_TONE``) are snapshots taken at the end of T0 of each accepted strobe, so a
