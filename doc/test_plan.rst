@@ -67,12 +67,15 @@ Parameter sets
      - 1024
      - 64
      - 16
-     - 5,500
+     - 4,000
      - Convergence and the floating-point comparison
 
-The ERLE runs use four channels and a short slot table because a second of
-channel time at the shipped frame length would take too long in simulation. The
-channel arithmetic does not depend on the number of channels or the slot table.
+The ERLE runs use four channels, a short slot table and a strobe period fitted
+to their mode mix (two narrowband and two wideband channels, with room for the
+tail and a comfort-noise refit) because a second of channel time at the shipped
+frame length would take too long in simulation. The channel arithmetic does not
+depend on the number of channels, the slot table or the strobe period, and the
+runs fail if any strobe is ignored.
 
 Tests
 -----

@@ -48,9 +48,11 @@ package mh_tb_tests_pkg;
     bit [31:0] config_wideband[longint];
     longint delivery_mark[2][MaxEntries];
     longint quiet_reserve;
+    bit every_strobe_accepted;
 
     function new(string name);
       this.name = name;
+      every_strobe_accepted = 1'b0;
       frames = 0;
       base_frames = 0;
       quiet_reserve = 120;
@@ -68,6 +70,19 @@ package mh_tb_tests_pkg;
     // mid sizes the half period still holds the engine's worst case of six passes a frame.
     function void half_period();
       if (!$test$plusargs("PERIOD=")) env.set_period(env.period / 2);
+    endfunction
+
+    // Strobe period for a fixed mode mix, unless +PERIOD is given: every pass with its gap,
+    // plus the tail and a comfort-noise refit, which may end 1,000 cycles after its record
+    function void fit_period(bit [31:0] enable, bit [31:0] wideband);
+      longint engine;
+      if ($test$plusargs("PERIOD=")) return;
+      every_strobe_accepted = 1'b1;
+      engine = 1200;
+      for (int c = 0; c < env.num_channels; c++) begin
+        if (enable[c]) engine += wideband[c] ? 2 * (env.max_taps / 2 + 32) : env.max_taps / 4 + 32;
+      end
+      env.set_period(((engine + 499) / 500) * 500);
     endfunction
 
     function void set_watchdog(longint frame_count);
@@ -463,6 +478,8 @@ package mh_tb_tests_pkg;
            env.frame.slots_measured
            ));
       check(env.frame.slot_deviation_max == 0, "an output beat left outside its slot");
+      check(!every_strobe_accepted || env.frame.strobes_ignored == 0,
+            "a strobe was ignored, so the period is too short for the engine");
       check(env.frame.beats_compared > 0, "no output beat was compared");
       check(env.reads_checked > 0, "no register read was checked");
     endtask
@@ -2227,6 +2244,7 @@ package mh_tb_tests_pkg;
       delay = '{10.0, 40.0, 40.0, 25.0};
       enable = 32'h0F;
       wideband = 32'h0C;
+      fit_period(enable, wideband);
       for (int c = 0; c < 4; c++)
         use_plant(c, FarWhite, -15.0, erl[c], delay[c], wideband[c], 50.0);
       env.traffic.keep_samples = 1'b1;
@@ -2439,6 +2457,7 @@ package mh_tb_tests_pkg;
       delay = '{5.0, 23.0, 12.0, 38.0};
       enable = 32'h0F;
       wideband = 32'h0C;
+      fit_period(enable, wideband);
       for (int c = 0; c < 4; c++) begin
         use_plant(c, FarPulse, level[c], 6.0, delay[c], wideband[c], 50.0);
         plant = plant_of(c);
