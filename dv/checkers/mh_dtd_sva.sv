@@ -106,10 +106,13 @@ module mh_dtd_sva #(
       if (ram_write) begin
         written[ram_addr] <= 1'b1;
       end
-      for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin
-        if (chan_restart[channel]) begin
-          for (word = 0; word < Words; word = word + 1) begin
-            written[channel*Words+word] <= 1'b0;
+      // Walk the channels only in the cycle of a restart pulse
+      if (|chan_restart) begin
+        for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin
+          if (chan_restart[channel]) begin
+            for (word = 0; word < Words; word = word + 1) begin
+              written[channel*Words+word] <= 1'b0;
+            end
           end
         end
       end

@@ -112,7 +112,8 @@ module mh_invariant_sva #(
       clear_pending_reg <= '1;
       adapt_reg <= '0;
       for (int c = 0; c < NUM_CHANNELS; c++) energy_reg[c] <= '0;
-    end else begin
+    end else if (|chan_restart || |chan_clear || dtd_clear_valid || rec_taken || job_valid) begin
+      // Walk the channels only in cycles that can change one
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (chan_restart[c]) begin
           energy_reg[c] <= '0;

@@ -139,9 +139,12 @@ module mh_nlp_sva #(
       if (ram_en && ram_we) begin
         written_reg[ram_addr] <= 1'b1;
       end
-      for (word = 0; word < Depth; word = word + 1) begin
-        if (chan_restart[word/Words]) begin
-          written_reg[word] <= 1'b0;
+      // Walk the words only in the cycle of a restart pulse
+      if (|chan_restart) begin
+        for (word = 0; word < Depth; word = word + 1) begin
+          if (chan_restart[word/Words]) begin
+            written_reg[word] <= 1'b0;
+          end
         end
       end
     end

@@ -103,9 +103,11 @@ module mh_tone_sva #(
       if (ram_en && ram_we) begin
         written[ram_addr] <= 1'b1;
       end
-      for (word = 0; word < Depth; word = word + 1) begin
-        if (fresh_request[word/Words]) begin
-          written[word] <= 1'b0;
+      // Clear a channel's words as one slice, because a channel with its tone enable
+      // clear is fresh in every cycle and a loop over every word would run each time
+      for (word = 0; word < NUM_CHANNELS; word = word + 1) begin
+        if (fresh_request[word]) begin
+          written[word*Words+:Words] <= {Words{1'b0}};
         end
       end
     end
