@@ -137,7 +137,10 @@ Tests
      - Frame load of 32 wideband channels against the 36,000-cycle target
    * - ``slot_2000``
      - ship
-     - Slot variation over 2,000 frames of mixed traffic
+     - Slot variation over 2,000 frames of mixed traffic: missing and duplicate
+       beats on both streams, unexpected entries, beats in T0-1 and T0, enable,
+       mode, freeze, bypass and clear of random channels, random reads and
+       writes including T0-1 and T0, random and long output stalls
    * - ``erle``
      - erle
      - ERLE after 1 s against the 30 dB target, and sample dumps for the

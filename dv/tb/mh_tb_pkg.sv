@@ -886,6 +886,10 @@ package mh_tb_pkg;
     longint frames_accepted;
     longint strobes_ignored;
     longint samples_processed;
+    longint samples_missing;
+    longint beats_duplicate;
+    longint beats_illegal;
+    longint swaps_unexpected;
     longint beats_delivered[2];
     longint beats_dropped[2];
     longint beats_late[2];
@@ -914,6 +918,10 @@ package mh_tb_pkg;
       frames_accepted = 0;
       strobes_ignored = 0;
       samples_processed = 0;
+      samples_missing = 0;
+      beats_duplicate = 0;
+      beats_illegal = 0;
+      swaps_unexpected = 0;
       beats_compared = 0;
       slot_deviation_max = 0;
       slots_measured = 0;
@@ -1038,7 +1046,10 @@ package mh_tb_pkg;
           missing = !(processing_written[Rin][entry] && processing_written[Sin][entry]);
           x = processing_written[Rin][entry] ? shortint'(processing_data[Rin][entry]) : 16'sh0;
           d = processing_written[Sin][entry] ? shortint'(processing_data[Sin][entry]) : 16'sh0;
-          if (missing) regs.underrun_event(c);
+          if (missing) begin
+            regs.underrun_event(c);
+            samples_missing++;
+          end
           channel_model[c].process(x, d, missing, freeze[c], bypass[c], cfg, result);
           if (result.mode < 0 || result.mode > 3) begin
             log.error($sformatf("reference model returned mode %0d", result.mode));
@@ -1058,7 +1069,10 @@ package mh_tb_pkg;
           samples_processed++;
         end
       end
-      if (unexpected) regs.protocol_event();
+      if (unexpected) begin
+        regs.protocol_event();
+        swaps_unexpected++;
+      end
       return 1'b1;
     endfunction
 
@@ -1067,9 +1081,13 @@ package mh_tb_pkg;
       channel = int'(user[5:1]);
       if (channel >= num_channels) begin
         regs.protocol_event();
+        beats_illegal++;
         return;
       end
-      if (capture_written[stream][user]) regs.overrun_event(channel);
+      if (capture_written[stream][user]) begin
+        regs.overrun_event(channel);
+        beats_duplicate++;
+      end
       capture_written[stream][user] = 1'b1;
       capture_data[stream][user] = data;
     endfunction
@@ -1274,8 +1292,11 @@ package mh_tb_pkg;
     int duplicate_permille;
     int illegal_permille;
     int unexpected_permille;
+    int edge_permille;
     int lead;
     int tail;
+    longint edge_first;
+    longint edge_last;
     bit keep_samples;
     mh_tb_sample_t kept[MaxChannels][$];
     longint beats_sent;
@@ -1290,8 +1311,11 @@ package mh_tb_pkg;
       duplicate_permille = 0;
       illegal_permille = 0;
       unexpected_permille = 0;
+      edge_permille = 0;
       lead = 1;
       tail = 0;
+      edge_first = -1;
+      edge_last = -1;
       keep_samples = 1'b0;
       beats_sent = 0;
       for (int c = 0; c < MaxChannels; c++) begin
@@ -1379,8 +1403,23 @@ package mh_tb_pkg;
         else push(sin_beats, channel, rng.range(0, 1), 16'(rng.next()));
       end
 
+      // Move a beat to T0 or to the cycle before the next strobe
+      if (edge_permille > 0 && edge_first >= 0) begin
+        move_to_edge(rin_beats, rin);
+        move_to_edge(sin_beats, sin);
+      end
+
       place(rin_beats, first, last, rin);
       place(sin_beats, first, last, sin);
+    endfunction
+
+    function void move_to_edge(ref mh_tb_beat_t beats[$], input mh_tb_source target);
+      int index;
+      if (beats.size() == 0 || !rng.chance(edge_permille)) return;
+      index = int'(rng.below(32'(beats.size())));
+      target.add(rng.chance(500) ? edge_first : edge_last, beats[index].user, beats[index].data);
+      beats.delete(index);
+      beats_sent++;
     endfunction
   endclass
 
@@ -1431,6 +1470,8 @@ package mh_tb_pkg;
     longint reads_inexact;
     longint writes_done;
     longint accept_cycle[2];
+    longint beats_at_t0;
+    longint beats_before_t0;
 
     function new(int num_channels, int max_taps, int slot_first, int slot_pitch, bit [63:0] seed);
       this.num_channels = num_channels;
@@ -1469,6 +1510,8 @@ package mh_tb_pkg;
       writes_done = 0;
       accept_cycle[Rin] = -1;
       accept_cycle[Sin] = -1;
+      beats_at_t0 = 0;
+      beats_before_t0 = 0;
       traffic.tail = int'(period / 8);
     endfunction
 
@@ -1522,6 +1565,7 @@ package mh_tb_pkg;
     function void start_traffic();
       longint last;
       traffic_on = 1'b1;
+      traffic.edge_first = -1;
       last = strobe_next - traffic.tail;
       if (strobes_on && last > now + 2) begin
         traffic.make_interval(now + 2, last, source[Rin], source[Sin]);
@@ -1647,6 +1691,8 @@ package mh_tb_pkg;
           if (ports.in_valid[s] && ports.in_ready[s]) begin
             frame.beat(s, ports.in_user[s], ports.in_data[s]);
             accept_cycle[s] = now;
+            if (ports.strobe_prev) beats_at_t0++;
+            if (ports.frame_strobe) beats_before_t0++;
           end
         end
 
@@ -1669,6 +1715,8 @@ package mh_tb_pkg;
         drive.frame_strobe = 1'b1;
         foreach (suppress[i]) if (suppress[i] == next_cycle) drive.frame_strobe = 1'b0;
         if (traffic_on) begin
+          traffic.edge_first = next_cycle + 1;
+          traffic.edge_last  = next_cycle + period;
           traffic.make_interval(next_cycle + 1 + traffic.lead, next_cycle + period - traffic.tail,
                                 source[Rin], source[Sin]);
         end

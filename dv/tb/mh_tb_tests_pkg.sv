@@ -2043,43 +2043,210 @@ package mh_tb_tests_pkg;
 
   // Slot stability over 2,000 frames of mixed traffic
   class mh_tb_test_slot_2000 extends mh_tb_test;
+    localparam int EdgeBefore = 0;
+    localparam int EdgeAt = 1;
+    localparam int EdgeAfter = 2;
+
+    bit [31:0] enable;
+    bit [31:0] wideband;
+    bit [31:0] freeze;
+    bit [31:0] bypass;
+    mh_tb_apb_op placed[$];
+    longint edge_reads[3];
+    longint edge_writes[3];
+    longint toggles[string];
+    longint long_stalls;
+
     function new();
       super.new("slot_2000");
+      foreach (edge_reads[i]) begin
+        edge_reads[i]  = 0;
+        edge_writes[i] = 0;
+      end
+      long_stalls = 0;
     endfunction
 
     virtual function void configure();
       super.configure();
       frames = plusarg_int("FRAMES", 2000);
-      // Allow for the frames that the mode changes in T0-1 or T0 spend waiting
       set_watchdog(frames + frames / 8);
     endfunction
 
+    function void count(string what);
+      if (!toggles.exists(what)) toggles[what] = 0;
+      toggles[what]++;
+    endfunction
+
+    function bit bitmap_register(bit [11:0] addr);
+      bit [11:0] word;
+      word = addr & 12'hFFC;
+      return word == `MH_REG_CH_ENABLE || word == `MH_REG_CH_WIDEBAND ||
+          word == `MH_REG_CH_FREEZE || word == `MH_REG_CH_BYPASS || word == `MH_REG_CH_CLEAR;
+    endfunction
+
+    // One channel's enable, mode, freeze, bypass or clear, a W1C or another register
+    function void config_write(output bit [11:0] addr, output bit [31:0] data);
+      int channel;
+      channel = int'(rng.below(env.num_channels));
+      case (rng.below(
+          10
+      ))
+        0: begin
+          enable[channel] = rng.chance(850);
+          addr = `MH_REG_CH_ENABLE;
+          data = enable;
+          env.traffic.send_enable = enable;
+          count("enable");
+        end
+        1: begin
+          wideband[channel] = rng.chance(500);
+          addr = `MH_REG_CH_WIDEBAND;
+          data = wideband;
+          env.traffic.send_wideband = wideband;
+          count("wideband");
+        end
+        2: begin
+          freeze[channel] = rng.chance(200);
+          addr = `MH_REG_CH_FREEZE;
+          data = freeze;
+          count("freeze");
+        end
+        3: begin
+          bypass[channel] = rng.chance(150);
+          addr = `MH_REG_CH_BYPASS;
+          data = bypass;
+          count("bypass");
+        end
+        4: begin
+          addr = `MH_REG_CH_CLEAR;
+          data = 32'h1 << channel;
+          count("clear");
+        end
+        5: begin
+          case (rng.below(
+              4
+          ))
+            0: addr = `MH_REG_IRQ_STATUS;
+            1: addr = `MH_REG_UNDERRUN_FLAGS;
+            2: addr = `MH_REG_OVERRUN_FLAGS;
+            default: addr = `MH_REG_DROP_FLAGS;
+          endcase
+          data = rng.next();
+          count("W1C");
+        end
+        default: begin
+          do random_write(addr, data); while (bitmap_register(addr));
+          count("other");
+        end
+      endcase
+    endfunction
+
+    // Transfer that must complete in the given cycle
+    function void place(bit write, longint target);
+      bit [11:0] addr;
+      bit [31:0] data;
+      if (write) config_write(addr, data);
+      else begin
+        addr = random_addr();
+        data = 0;
+      end
+      placed.push_back(env.queue_apb(write, addr, data, target));
+    endfunction
+
+    // Random transfers over the frame, then the strobe edge_cycle
+    task frame_transfers(longint t0);
+      longint targets[$];
+      longint first;
+      longint last;
+      longint edge_cycle;
+      int kind;
+
+      first = env.now + 4;
+      last  = t0 - 4;
+      if (last > first) begin
+        repeat (rng.range(0, 10)) targets.push_back(first + longint'(rng.below(int'(last - first))));
+      end
+      targets.sort();
+      for (int i = 1; i < targets.size(); i++) begin
+        if (targets[i] < targets[i-1] + 2) targets[i] = targets[i-1] + 2;
+      end
+      foreach (targets[i]) if (targets[i] <= last) place(rng.chance(300), targets[i]);
+
+      // One transfer in T0-1 or T0, sometimes another just after
+      if (t0 - 1 > env.now + 3) begin
+        kind = rng.chance(500) ? EdgeBefore : EdgeAt;
+        edge_cycle = (kind == EdgeBefore) ? t0 - 1 : t0;
+        if (rng.chance(400)) begin
+          place(1'b1, edge_cycle);
+          edge_writes[kind]++;
+        end else begin
+          place(1'b0, edge_cycle);
+          edge_reads[kind]++;
+        end
+        if (rng.chance(300)) begin
+          place(1'b0, edge_cycle + 2);
+          edge_reads[EdgeAfter]++;
+        end
+      end
+
+      // Every transfer completes in its cycle
+      if (placed.size() > 0) wait_until(placed[$].target + 1);
+      foreach (placed[i]) begin
+        check(placed[i].done && placed[i].done_cycle == placed[i].target, $sformatf(
+              "transfer to %s completed in cycle %0d, wanted %0d",
+              mh_tb_hex(
+                  32'(placed[i].addr)
+              ),
+              placed[i].done_cycle,
+              placed[i].target
+              ));
+      end
+      placed.delete();
+    endtask
+
     virtual task run();
-      bit [31:0] enable;
-      bit [31:0] wideband;
-      bit [31:0] mask;
       longint target;
+      longint t0;
       int stream;
-      int pick;
-      bit in_frame;
+      string summary;
 
       if (!require_sizes(ShippedChannels, ShippedTaps, ShippedFirst, ShippedPitch)) return;
       wait_reset_done();
-      mask = channel_mask();
-      enable = (rng.next() | rng.next()) & mask;
-      wideband = rng.next() & mask;
+      enable = (rng.next() | rng.next()) & channel_mask();
+      wideband = rng.next() & channel_mask();
+      freeze = rng.next() & rng.next() & rng.next() & channel_mask();
+      bypass = rng.next() & rng.next() & rng.next() & channel_mask();
       for (int c = 0; c < env.num_channels; c += 8) begin
         use_plant(c, FarWhite, -15.0, 10.0, 5.0, 1'b0, 45.0);
       end
-      set_channels(enable, wideband, 0, 0);
+      set_channels(enable, wideband, freeze, bypass);
+      write(`MH_REG_IRQ_ENABLE, rng.next());
+
+      // Port faults and beats at the strobe edge
+      env.traffic.missing_permille = 3;
+      env.traffic.duplicate_permille = 4;
+      env.traffic.unexpected_permille = 15;
+      env.traffic.illegal_permille = 40;
+      env.traffic.edge_permille = 300;
       env.sink[Sout].ready_permille = 990;
       env.sink[Rout].ready_permille = 995;
       start_run();
+      wait_frames(1);
 
-      in_frame = 1'b0;
       for (int f = 1; f <= frames; f++) begin
-        if (!in_frame) wait_frames(1);
-        in_frame = 1'b0;
+        t0 = env.next_t0();
+
+        // Long stall now and then, sometimes across a strobe
+        if (rng.chance(20)) begin
+          target = env.now + longint'(rng.below(int'(env.last_slot_offset())));
+          stream = rng.range(0, 1);
+          env.sink[stream].add_stall(target, target + (rng.chance(100) ? rng.range(
+                                     20000, 70000) : rng.range(100, 5000)));
+          long_stalls++;
+        end
+
+        frame_transfers(t0);
+        if (env.now < t0 + 1) wait_until(t0 + 1);
         if (f % 100 == 0) begin
           note($sformatf(
                "frame %0d of %0d, slot variation so far %0d cycles",
@@ -2088,40 +2255,39 @@ package mh_tb_tests_pkg;
                env.frame.slot_variation()
                ));
         end
-
-        // Long stall now and then
-        if (rng.chance(20)) begin
-          target = env.now + longint'(rng.below(int'(env.last_slot_offset())));
-          stream = rng.range(0, 1);
-          env.sink[stream].add_stall(target, target + rng.range(100, 5000));
-        end
         if (f % 250 == 0) check_quiet($sformatf("frame %0d", f));
-
-        // Mode changes at a random cycle, in T0-1 or in T0
-        if (f < frames && rng.chance(60)) begin
-          pick = rng.range(0, 2);
-          case (pick)
-            0: target = env.next_t0() - 1;
-            1: target = env.next_t0();
-            default:
-            target = env.now + 10 + longint'(rng.below(int'(env.next_t0() - env.now - 20)));
-          endcase
-          if (rng.chance(500)) begin
-            enable = enable ^ (32'h1 << rng.below(env.num_channels));
-            env.traffic.send_enable = enable;
-            write_at(`MH_REG_CH_ENABLE, enable, target);
-          end else begin
-            wideband = wideband ^ (32'h1 << rng.below(env.num_channels));
-            env.traffic.send_wideband = wideband;
-            write_at(`MH_REG_CH_WIDEBAND, wideband, target);
-          end
-          in_frame = pick == 1;
-        end
       end
+
+      // Name the traffic that the run contained
+      note($sformatf(
+           "port faults: %0d missing samples, %0d duplicate beats, %0d swaps with unexpected entries, %0d illegal beats",
+           env.frame.samples_missing,
+           env.frame.beats_duplicate,
+           env.frame.swaps_unexpected,
+           env.frame.beats_illegal
+           ));
+      note($sformatf(
+           "strobe edge: %0d input beats in T0-1, %0d in T0; reads %0d in T0-1, %0d in T0, %0d just after; writes %0d in T0-1, %0d in T0",
+           env.beats_before_t0,
+           env.beats_at_t0,
+           edge_reads[EdgeBefore],
+           edge_reads[EdgeAt],
+           edge_reads[EdgeAfter],
+           edge_writes[EdgeBefore],
+           edge_writes[EdgeAt]
+           ));
+      summary = "";
+      foreach (toggles[what]) summary = {summary, $sformatf(" %s %0d", what, toggles[what])};
+      note($sformatf("register writes by kind:%s; %0d long stalls", summary, long_stalls));
       note($sformatf(
            "maximum slot variation over %0d frames: %0d cycles", frames, env.frame.slot_variation()
            ));
       check(env.frame.slot_variation() == 0, "slot variation is not zero");
+      check(env.frame.samples_missing > 0 && env.frame.beats_duplicate > 0 &&
+            env.frame.swaps_unexpected > 0 && env.beats_at_t0 > 0 && env.beats_before_t0 > 0,
+            "the run lacked a kind of port fault");
+      check(edge_reads[EdgeBefore] > 0 && edge_reads[EdgeAt] > 0 && edge_writes[EdgeBefore] > 0 &&
+            edge_writes[EdgeAt] > 0, "the run lacked a transfer at the strobe edge");
     endtask
   endclass
 
