@@ -41,7 +41,7 @@ TESTS := \
 	basic@mid random_traffic@mid random_traffic@mid:2 random_traffic@mid:3 \
 	reset_mid_traffic@mid reset_mid_traffic@mid:2 reset_mid_traffic@mid:3 enable_disable@mid \
 	strobe_edge_beats@mid strobe_edge_beats@mid:2 \
-	port_errors@mid port_errors@mid:2 strobe_errors@mid long_stall@mid long_stall@mid:2 \
+	port_errors@mid port_errors@mid:2 event_timing@mid strobe_errors@mid long_stall@mid long_stall@mid:2 \
 	clipped_near_silent_far@mid clear_while_frozen@mid \
 	small_wideband@small busy_strobe@small busy_strobe@small:2 \
 	basic@ship mode_switch_all@ship frame_load_wb@ship

@@ -8,6 +8,9 @@ transaction layer around it models the frame schedule, the slot table, the
 input sorting, the output registers under the sink's stalls and the register
 file. The top-level scoreboard compares every Sout and Rout beat (data, TUSER
 and the cycle in which TVALID rises) and every register read with these models.
+Port events reach the register model at the cycle that the specification gives
+for each of them, so every read and the ``irq`` level in every cycle are
+compared exactly, in traffic as well as in quiet stretches.
 
 Only the filter and the coefficient and history memory have a testbench of
 their own, because their pipeline timing and saturation corners are hard to
@@ -116,6 +119,12 @@ Tests
    * - ``port_errors``
      - mid
      - Exact counters, flags and interrupts for port errors, W1C against a set
+   * - ``event_timing``
+     - mid
+     - Each counter, channel flag and ``IRQ_STATUS`` bit read in the cycle
+       before, the cycle of and the cycle after its update, for accepted and
+       ignored strobes, illegal channels, duplicate beats, missing samples,
+       unexpected entries, drops and late Sout and Rout handshakes
    * - ``strobe_errors``
      - mid
      - Early strobe ignored and flagged, missing strobe stalls the schedule

@@ -94,16 +94,29 @@ package mh_tb_pkg;
     bit        missing;
   } mh_tb_entry_t;
 
-  typedef struct {
-    bit [11:0] addr;
-    longint    cycle;
-    bit [31:0] value;
-  } mh_tb_change_t;
+  typedef enum int {
+    EffectIrqClear,
+    EffectIrqEnable,
+    EffectFlagClear,
+    EffectIrqSet,
+    EffectUnderrun,
+    EffectOverrun,
+    EffectDrop,
+    EffectProtocol,
+    EffectLate,
+    EffectStrobeError,
+    EffectFrame
+  } mh_tb_effect_e;
 
+  // Register change at the end of one cycle. Software writes sort ahead of hardware sets of
+  // the same cycle, so a set wins.
   typedef struct {
-    longint cycle;
-    bit     level;
-  } mh_tb_level_change_t;
+    longint        cycle;
+    bit            software;
+    mh_tb_effect_e kind;
+    int            index;
+    bit [31:0]     value;
+  } mh_tb_effect_t;
 
   typedef struct {
     shortint rin;
@@ -193,7 +206,6 @@ package mh_tb_pkg;
     bit     [31:0] rdata;
     bit            slverr;
     longint        done_cycle;
-    bit            exact;
 
     function new(bit write, bit [11:0] addr, bit [31:0] wdata, longint target);
       this.write = write;
@@ -204,7 +216,6 @@ package mh_tb_pkg;
       rdata = 0;
       slverr = 1'b0;
       done_cycle = -1;
-      exact = 1'b0;
     endfunction
   endclass
 
@@ -398,7 +409,6 @@ package mh_tb_pkg;
     int num_channels;
     int log2_taps;
     bit [31:0] channel_mask;
-    int settle;
     longint now;
     mh_tb_log log;
 
@@ -424,17 +434,14 @@ package mh_tb_pkg;
     bit [31:0] snap_power[MaxChannels];
     bit [31:0] snap_l1[MaxChannels];
 
-    // Values before recent changes, so a read near an event may return either one
-    mh_tb_change_t history[$];
-    mh_tb_level_change_t irq_history[$];
-    longint last_change;
+    // Changes that events and W1C writes make at the end of a later cycle
+    mh_tb_effect_t effects[$];
 
     function new(int num_channels, int max_taps, mh_tb_log log);
       this.num_channels = num_channels;
       this.log2_taps = $clog2(max_taps);
       this.log = log;
       channel_mask = (num_channels >= 32) ? 32'hFFFF_FFFF : ((32'h1 << num_channels) - 1);
-      settle = 80;
       now = 0;
 
       // Shadowed configuration
@@ -501,9 +508,7 @@ package mh_tb_pkg;
         snap_power[c] = 0;
         snap_l1[c] = 0;
       end
-      history.delete();
-      irq_history.delete();
-      last_change = now;
+      effects.delete();
     endfunction
 
     // Global words that software polls
@@ -603,32 +608,11 @@ package mh_tb_pkg;
       return 0;
     endfunction
 
-    // Registers that port events update a few cycles late
-    function bit lagging(bit [11:0] addr);
-      bit [11:0] word;
-      bit [11:0] offset;
-      word = addr & 12'hFFC;
-      case (word)
-        `MH_REG_IRQ_STATUS, `MH_REG_STROBE_ERR_COUNT, `MH_REG_PROTOCOL_COUNT,
-        `MH_REG_LATE_SOUT_COUNT, `MH_REG_LATE_ROUT_COUNT, `MH_REG_UNDERRUN_FLAGS,
-        `MH_REG_OVERRUN_FLAGS, `MH_REG_DROP_FLAGS:
-        return 1'b1;
-        default: ;
-      endcase
-      if (kind(word) == RegRo && word >= `MH_REG_CH_BASE) begin
-        offset = word & 12'h01C;
-        return offset == `MH_REG_CH_UNDERRUN_COUNT || offset == `MH_REG_CH_OVERRUN_COUNT ||
-            offset == `MH_REG_CH_DROP_COUNT;
-      end
-      return 1'b0;
-    endfunction
-
-    // Compare a completed read, allowing recent values of lagging registers
-    function bit check_read(bit [11:0] addr, bit [31:0] rdata, bit slverr, output bit exact);
+    // Compare a completed read with the registers as they stand in its access phase
+    function bit check_read(bit [11:0] addr, bit [31:0] rdata, bit slverr);
       bit [31:0] expected;
       bit [31:0] mask;
       bit error_expected;
-      exact = 1'b1;
       error_expected = kind(addr) == RegUnmapped;
       if (slverr != error_expected) begin
         log.error(
@@ -637,26 +621,10 @@ package mh_tb_pkg;
             ));
         return 1'b0;
       end
+      settle(now - 1);
       expected = value(addr);
       mask = ~unpredicted(addr);
-      if (((rdata ^ expected) & mask) == 0) begin
-        if (lagging(addr)) begin
-          foreach (history[i]) begin
-            if (history[i].addr == (addr & 12'hFFC) && history[i].cycle >= now - settle)
-              exact = 1'b0;
-          end
-        end
-        return 1'b1;
-      end
-      exact = 1'b0;
-      if (lagging(addr)) begin
-        foreach (history[i]) begin
-          if (history[i].addr == (addr & 12'hFFC) && history[i].cycle >= now - settle &&
-              ((rdata ^ history[i].value) & mask) == 0) begin
-            return 1'b1;
-          end
-        end
-      end
+      if (((rdata ^ expected) & mask) == 0) return 1'b1;
       log.error($sformatf(
                 "APB read %s returned %s, expected %s",
                 mh_tb_hex(
@@ -672,42 +640,90 @@ package mh_tb_pkg;
       return 1'b0;
     endfunction
 
-    // Keep the value before a change of a lagging register
-    function void touch(bit [11:0] addr);
-      mh_tb_change_t change;
-      change.addr  = addr;
-      change.cycle = now;
-      change.value = value(addr);
-      history.push_back(change);
-      last_change = now;
-      while (history.size() > 0 && history[0].cycle < now - settle - 1) void'(history.pop_front());
+    // Queue a change made at the end of the given cycle
+    function void at(longint cycle, bit software, mh_tb_effect_e kind, int index, bit [31:0] value);
+      mh_tb_effect_t effect;
+      int position;
+      effect.cycle = cycle;
+      effect.software = software;
+      effect.kind = kind;
+      effect.index = index;
+      effect.value = value;
+      position = effects.size();
+      while (position > 0 && (effects[position-1].cycle > cycle ||
+                              (effects[position-1].cycle == cycle && software &&
+                               !effects[position-1].software))) begin
+        position--;
+      end
+      effects.insert(position, effect);
+    endfunction
+
+    // Apply every change made at the end of the given cycle or earlier
+    function void settle(longint last);
+      while (effects.size() > 0 && effects[0].cycle <= last) apply(effects.pop_front());
+    endfunction
+
+    // Cycle of the next queued change, or -1
+    function longint next_effect();
+      return (effects.size() > 0) ? effects[0].cycle : -1;
+    endfunction
+
+    function void apply(mh_tb_effect_t effect);
+      int channel;
+      channel = effect.index;
+      case (effect.kind)
+        EffectIrqClear: irq_status = irq_status & ~effect.value[NumIrq-1:0];
+        EffectIrqEnable: irq_enable = effect.value[NumIrq-1:0];
+        EffectFlagClear: begin
+          case (12'(effect.index))
+            `MH_REG_UNDERRUN_FLAGS: underrun_flags = underrun_flags & ~effect.value;
+            `MH_REG_OVERRUN_FLAGS: overrun_flags = overrun_flags & ~effect.value;
+            default: drop_flags = drop_flags & ~effect.value;
+          endcase
+        end
+        EffectIrqSet: irq_status[effect.index] = 1'b1;
+        EffectUnderrun: begin
+          underrun_flags[channel] = 1'b1;
+          underrun_count[channel]++;
+          irq_status[`MH_IRQ_UNDERRUN] = 1'b1;
+        end
+        EffectOverrun: begin
+          overrun_flags[channel] = 1'b1;
+          overrun_count[channel]++;
+          irq_status[`MH_IRQ_OVERRUN] = 1'b1;
+        end
+        EffectDrop: begin
+          drop_flags[channel] = 1'b1;
+          drop_count[channel]++;
+          irq_status[`MH_IRQ_DROP] = 1'b1;
+        end
+        EffectProtocol: begin
+          protocol_count++;
+          irq_status[`MH_IRQ_PROTOCOL] = 1'b1;
+        end
+        EffectLate: begin
+          late_count[effect.index]++;
+          irq_status[`MH_IRQ_LATE] = 1'b1;
+        end
+        EffectStrobeError: begin
+          strobe_error_count++;
+          irq_status[`MH_IRQ_STROBE_ERR] = 1'b1;
+        end
+        default: begin
+          frame_count++;
+          irq_status[`MH_IRQ_FRAME] = 1'b1;
+        end
+      endcase
     endfunction
 
     function bit irq_level();
       return (irq_status & irq_enable) != 0;
     endfunction
 
-    function void touch_irq();
-      mh_tb_level_change_t change;
-      change.cycle = now;
-      change.level = irq_level();
-      irq_history.push_back(change);
-      last_change = now;
-      while (irq_history.size() > 0 && irq_history[0].cycle < now - settle - 1) begin
-        void'(irq_history.pop_front());
-      end
-    endfunction
-
-    function bit irq_settled();
-      foreach (irq_history[i]) if (irq_history[i].cycle >= now - settle) return 1'b0;
-      return 1'b1;
-    endfunction
-
+    // irq in cycle now follows the registers as a read in the cycle before sees them
     function void check_irq(bit irq);
+      settle(now - 2);
       if (irq == irq_level()) return;
-      foreach (irq_history[i]) begin
-        if (irq_history[i].cycle >= now - settle && irq_history[i].level == irq) return;
-      end
       log.error($sformatf(
                 "irq is %0d, expected %0d (IRQ_STATUS %s, IRQ_ENABLE %s)",
                 irq,
@@ -721,54 +737,36 @@ package mh_tb_pkg;
                 ));
     endfunction
 
-    // Hardware events
+    // Hardware events, at the cycle of the event at the ports plus its latency
     function void set_irq(int index);
-      if (irq_status[index]) return;
-      touch(`MH_REG_IRQ_STATUS);
-      touch_irq();
-      irq_status[index] = 1'b1;
+      at(now + 1, 1'b0, EffectIrqSet, index, 0);
     endfunction
 
+    // Sorted in T0 + 1 of the strobe whose pulse came in T0 - 1
     function void underrun_event(int channel);
-      touch(`MH_REG_UNDERRUN_FLAGS);
-      touch(channel_addr(channel, `MH_REG_CH_UNDERRUN_COUNT));
-      underrun_flags[channel] = 1'b1;
-      underrun_count[channel]++;
-      set_irq(`MH_IRQ_UNDERRUN);
+      at(now + 1, 1'b0, EffectUnderrun, channel, 0);
     endfunction
 
     function void overrun_event(int channel);
-      touch(`MH_REG_OVERRUN_FLAGS);
-      touch(channel_addr(channel, `MH_REG_CH_OVERRUN_COUNT));
-      overrun_flags[channel] = 1'b1;
-      overrun_count[channel]++;
-      set_irq(`MH_IRQ_OVERRUN);
+      at(now + 1, 1'b0, EffectOverrun, channel, 0);
     endfunction
 
     function void drop_event(int channel);
-      touch(`MH_REG_DROP_FLAGS);
-      touch(channel_addr(channel, `MH_REG_CH_DROP_COUNT));
-      drop_flags[channel] = 1'b1;
-      drop_count[channel]++;
-      set_irq(`MH_IRQ_DROP);
+      at(now + 1, 1'b0, EffectDrop, channel, 0);
     endfunction
 
+    // An illegal beat in its handshake cycle, or an unexpected entry found in T0
     function void protocol_event();
-      touch(`MH_REG_PROTOCOL_COUNT);
-      protocol_count++;
-      set_irq(`MH_IRQ_PROTOCOL);
+      at(now + 1, 1'b0, EffectProtocol, 0, 0);
     endfunction
 
     function void late_event(int stream);
-      touch((stream == Sout) ? `MH_REG_LATE_SOUT_COUNT : `MH_REG_LATE_ROUT_COUNT);
-      late_count[stream]++;
-      set_irq(`MH_IRQ_LATE);
+      at(now + 1, 1'b0, EffectLate, stream, 0);
     endfunction
 
+    // Called in T0, one cycle after the pulse
     function void reject_strobe();
-      touch(`MH_REG_STROBE_ERR_COUNT);
-      strobe_error_count++;
-      set_irq(`MH_IRQ_STROBE_ERR);
+      at(now, 1'b0, EffectStrobeError, 0, 0);
     endfunction
 
     // Copy shadow to active at the end of T0 and return the clears taken
@@ -778,8 +776,7 @@ package mh_tb_pkg;
       taken = clear_requests;
       clear_requests = 0;
       pending = 1'b0;
-      frame_count++;
-      set_irq(`MH_IRQ_FRAME);
+      at(now, 1'b0, EffectFrame, 0, 0);
       return taken;
     endfunction
 
@@ -789,7 +786,7 @@ package mh_tb_pkg;
       snap_l1[channel] = result.l1_reg;
     endfunction
 
-    // Effects applied before the hardware sets of the same cycle, so a set wins
+    // W1C and enable writes change the registers at the end of their access phase
     function void write_early(bit [11:0] addr, bit [31:0] data);
       bit [11:0] word;
       word = addr & 12'hFFC;
@@ -797,21 +794,10 @@ package mh_tb_pkg;
           word
       ))
         RegW1c: begin
-          touch(word);
-          case (word)
-            `MH_REG_IRQ_STATUS: begin
-              touch_irq();
-              irq_status = irq_status & ~data[NumIrq-1:0];
-            end
-            `MH_REG_UNDERRUN_FLAGS: underrun_flags = underrun_flags & ~data;
-            `MH_REG_OVERRUN_FLAGS: overrun_flags = overrun_flags & ~data;
-            default: drop_flags = drop_flags & ~data;
-          endcase
+          if (word == `MH_REG_IRQ_STATUS) at(now, 1'b1, EffectIrqClear, 0, data);
+          else at(now, 1'b1, EffectFlagClear, int'(word), data);
         end
-        RegRw: begin
-          touch_irq();
-          irq_enable = data[NumIrq-1:0];
-        end
+        RegRw: at(now, 1'b1, EffectIrqEnable, 0, data);
         default: ;
       endcase
     endfunction
@@ -1467,7 +1453,6 @@ package mh_tb_pkg;
     longint irq_rise;
     bit irq_prev;
     longint reads_checked;
-    longint reads_inexact;
     longint writes_done;
     longint accept_cycle[2];
     longint beats_at_t0;
@@ -1506,7 +1491,6 @@ package mh_tb_pkg;
       irq_rise = -1;
       irq_prev = 1'b0;
       reads_checked = 0;
-      reads_inexact = 0;
       writes_done = 0;
       accept_cycle[Rin] = -1;
       accept_cycle[Sin] = -1;
@@ -1599,10 +1583,6 @@ package mh_tb_pkg;
       return op;
     endfunction
 
-    function bit quiet();
-      return now - regs.last_change > regs.settle && regs.irq_settled();
-    endfunction
-
     function void consider(longint cycle);
       if (cycle < now) cycle = now;
       if (cycle < next_call) next_call = cycle;
@@ -1632,6 +1612,9 @@ package mh_tb_pkg;
         else consider(apb.queue[0].target - 2);
       end
       if (wake_cycle >= now) consider(wake_cycle - 1);
+
+      // The tick after a register change sets the irq expected from the next cycle on
+      if (regs.next_effect() >= 0) consider(regs.next_effect() + 1);
     endfunction
 
     function void check_ports(mh_tb_ports_t ports);
@@ -1649,7 +1632,6 @@ package mh_tb_pkg;
 
     function void tick(longint cycle);
       mh_tb_apb_op finished;
-      bit exact;
       longint next_cycle;
 
       now = cycle;
@@ -1663,6 +1645,8 @@ package mh_tb_pkg;
         regs.reset();
         frame.reset();
       end else begin
+        regs.check_irq(ports.irq);
+
         // Completed APB transfer: read check, then W1C and RW effects
         if (finished != null) begin
           finished.done = 1'b1;
@@ -1677,10 +1661,8 @@ package mh_tb_pkg;
             writes_done++;
           end else begin
             finished.rdata = ports.prdata;
-            void'(regs.check_read(finished.addr, ports.prdata, ports.pslverr, exact));
-            finished.exact = exact;
+            void'(regs.check_read(finished.addr, ports.prdata, ports.pslverr));
             reads_checked++;
-            if (!exact) reads_inexact++;
           end
         end
 
@@ -1699,7 +1681,6 @@ package mh_tb_pkg;
         frame.outputs(ports, now, last_tick == now - 1);
 
         if (finished != null && finished.write) regs.write_late(finished.addr, finished.wdata);
-        regs.check_irq(ports.irq);
       end
 
       if (ports.irq && !irq_prev) irq_rise = now;
@@ -1748,6 +1729,7 @@ package mh_tb_pkg;
       if (now >= cycle_limit) log.fatal($sformatf("watchdog: no end after %0d cycles", now));
       now = next_cycle;
       schedule();
+      regs.settle(now - 2);
       irq_expected = regs.irq_level();
       ->cycle_done;
     endfunction

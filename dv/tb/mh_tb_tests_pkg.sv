@@ -238,13 +238,11 @@ package mh_tb_tests_pkg;
       read(`MH_REG_IRQ_ENABLE, value);
     endtask
 
-    // Read every status word where no port event is near, so each read is exact
+    // Read every status and channel word at the end of the frame, when the engine is idle
     task check_quiet(string label);
       bit [11:0] addrs[$];
       mh_tb_apb_op ops[$];
       longint start;
-      longint deadline;
-      int inexact;
 
       env.regs.status_words(addrs);
       for (int c = 0; c < env.num_channels; c++) begin
@@ -258,30 +256,16 @@ package mh_tb_tests_pkg;
         start = env.next_t0() - 2 * addrs.size() - 16 - quiet_reserve;
       end
       wait_until(start);
-      deadline = env.now + 4 * env.regs.settle + 200;
-      while (!env.quiet()) begin
-        if (env.now > deadline) begin
-          fail($sformatf("%s: no quiet window for the register check", label));
-          return;
-        end
-        wait_cycles(1);
-      end
 
-      check(env.irq_prev == env.regs.irq_level(), $sformatf(
-            "%s: irq is %0d, expected %0d", label, env.irq_prev, env.regs.irq_level()));
       // Queue every read so they run back to back
       foreach (addrs[i]) ops.push_back(env.queue_apb(1'b0, addrs[i], 0, -1));
       wait_done(ops[$]);
-      inexact = 0;
       foreach (ops[i]) begin
-        if (!ops[i].exact) inexact++;
         if (addrs[i] == `MH_REG_STATUS) begin
           check(!ops[i].rdata[1], $sformatf(
                 "%s: STATUS.ENGINE_BUSY set at the end of the frame", label));
         end
       end
-      check(inexact == 0, $sformatf("%s: %0d register reads overlapped port events", label, inexact
-            ));
     endtask
 
     // Data sources
@@ -453,13 +437,12 @@ package mh_tb_tests_pkg;
     // Common end checks
     virtual task finish();
       note($sformatf(
-           "%0d beats compared, %0d delivered, %0d dropped, %0d late, %0d reads (%0d in an event window), %0d writes",
+           "%0d beats compared, %0d delivered, %0d dropped, %0d late, %0d reads, %0d writes",
            env.frame.beats_compared,
            env.frame.beats_delivered[Sout] + env.frame.beats_delivered[Rout],
            env.frame.beats_dropped[Sout] + env.frame.beats_dropped[Rout],
            env.frame.beats_late[Sout] + env.frame.beats_late[Rout],
            env.reads_checked,
-           env.reads_inexact,
            env.writes_done
            ));
       note($sformatf(
@@ -1174,19 +1157,21 @@ package mh_tb_tests_pkg;
         event_cycle = env.frame.t0;
         wait_cycles(80);
       end
+      // The register changes one cycle after the beat's handshake or at the end of T0, and
+      // irq follows two cycles later
       offset = env.irq_rise - event_cycle;
       note($sformatf("irq rose %0d cycles after the event that sets bit %0d", offset, bit_index));
-      if (env.irq_rise < 0 || offset < 2 || offset > 70) begin
+      if (offset != (use_overrun ? 3 : 2)) begin
         fail($sformatf(
-             "irq rose %0d cycles after the event that sets bit %0d, expected 2 or more (a registered irq)",
+             "irq rose %0d cycles after the event that sets bit %0d, expected %0d",
              offset,
-             bit_index
+             bit_index,
+             use_overrun ? 3 : 2
              ));
         return;
       end
 
-      // The set lands two cycles before irq rises, so a W1C completing then must lose. The
-      // model cannot know that latency, so its bit is set to the outcome the rule gives.
+      // A W1C completing in the cycle in which the set lands must lose
       next_frame();
       clear_irq();
       if (use_overrun) begin
@@ -1196,7 +1181,6 @@ package mh_tb_tests_pkg;
         event_cycle = env.next_t0();
       end
       write_at(`MH_REG_IRQ_STATUS, 32'h1 << bit_index, event_cycle + offset - 2);
-      env.regs.irq_status[bit_index] = 1'b1;
       wait_cycles(8);
       read(`MH_REG_IRQ_STATUS, value);
       check(value[bit_index], $sformatf(
@@ -1382,6 +1366,7 @@ package mh_tb_tests_pkg;
       sin_first = sample();
       sin_second = sample();
       rin_narrow = sample();
+      env.regs.settle(env.now - 1);
       overrun_before[0] = env.regs.overrun_count[Wide];
       overrun_before[1] = env.regs.overrun_count[Narrow];
 
@@ -1498,6 +1483,7 @@ package mh_tb_tests_pkg;
       end
 
       // The hand-placed entries were never missing
+      env.regs.settle(env.now - 1);
       check(env.regs.underrun_count[Wide] == 0 && env.regs.underrun_count[Narrow] == 0,
             "a hand-placed entry was missing");
       expect_reg(channel_reg(Wide, `MH_REG_CH_UNDERRUN_COUNT), 0, "CH_UNDERRUN_COUNT");
@@ -2288,6 +2274,187 @@ package mh_tb_tests_pkg;
             "the run lacked a kind of port fault");
       check(edge_reads[EdgeBefore] > 0 && edge_reads[EdgeAt] > 0 && edge_writes[EdgeBefore] > 0 &&
             edge_writes[EdgeAt] > 0, "the run lacked a transfer at the strobe edge");
+    endtask
+  endclass
+
+  // One register read around the cycle in which an event changes it
+  class mh_tb_probe;
+    string what;
+    bit [11:0] addr;
+    int bit_index;
+    longint update;
+    bit unchanged;
+    mh_tb_apb_op first;
+    mh_tb_apb_op second;
+
+    function new(string what, bit [11:0] addr, int bit_index, longint update, bit unchanged);
+      this.what = what;
+      this.addr = addr;
+      this.bit_index = bit_index;
+      this.update = update;
+      this.unchanged = unchanged;
+    endfunction
+
+    // Reads in u-2 and u must agree, reads in u-1 and u+1 must show the event
+    function longint first_cycle();
+      return unchanged ? update - 2 : update - 1;
+    endfunction
+  endclass
+
+  // Every counter, flag and IRQ_STATUS bit read in the cycle unchanged, of and after its update
+  class mh_tb_test_event_timing extends mh_tb_test;
+    localparam int Overrun = 2;
+    localparam int Underrun = 3;
+    localparam int Disabled = 7;
+    localparam int Rounds = 16;
+
+    mh_tb_probe probes[$];
+    int judged;
+
+    function new();
+      super.new("event_timing");
+      judged = 0;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = Rounds + 3;
+      set_watchdog(frames);
+    endfunction
+
+    // Counter, then flag register if any, then IRQ_STATUS, chosen by the round
+    function void add(int round, string what, bit [11:0] counter, bit [11:0] flags, int channel,
+                      int irq_bit, longint update);
+      bit [11:0] addrs[$];
+      int bits[$];
+      int pick;
+      mh_tb_probe probe;
+      addrs.push_back(counter);
+      bits.push_back(-1);
+      if (flags != 0) begin
+        addrs.push_back(flags);
+        bits.push_back(channel);
+      end
+      addrs.push_back(`MH_REG_IRQ_STATUS);
+      bits.push_back(irq_bit);
+      pick = (round / 2) % addrs.size();
+      probe = new(what, addrs[pick], bits[pick], update, round % 2 == 1);
+      probes.push_back(probe);
+    endfunction
+
+    function bit remove_beat(int stream, int channel, int subframe);
+      for (int i = env.source[stream].queue.size() - 1; i >= 0; i--) begin
+        if (env.source[stream].queue[i].user == {5'(channel), 1'(subframe)}) begin
+          env.source[stream].queue.delete(i);
+          return 1'b1;
+        end
+      end
+      fail($sformatf("no queued beat for channel %0d subframe %0d", channel, subframe));
+      return 1'b0;
+    endfunction
+
+    function void judge(mh_tb_probe probe);
+      bit [31:0] old_value;
+      bit [31:0] new_value;
+      string label;
+      old_value = probe.first.rdata;
+      new_value = probe.second.rdata;
+      judged++;
+      label = $sformatf("%s, %s read in cycles %0d and %0d around the update at the end of %0d",
+                        probe.what, mh_tb_hex(32'(probe.addr)), probe.first.done_cycle,
+                        probe.second.done_cycle, probe.update);
+      check(probe.first.done_cycle == probe.first_cycle() &&
+            probe.second.done_cycle == probe.first_cycle() + 2, {label, ": reads off their cycles"});
+      if (probe.bit_index < 0) begin
+        check(new_value == old_value + (probe.unchanged ? 0 : 1), $sformatf(
+              "%s: %0d then %0d", label, old_value, new_value));
+      end else begin
+        check(!old_value[probe.bit_index] && new_value[probe.bit_index] == !probe.unchanged,
+              $sformatf("%s: bit %0d read %0d then %0d", label, probe.bit_index,
+                        old_value[probe.bit_index], new_value[probe.bit_index]));
+      end
+    endfunction
+
+    virtual task run();
+      longint t0;
+      longint x;
+      longint slot[4];
+      bit [31:0] enable;
+
+      wait_reset_done();
+      if (env.num_channels != 8) begin
+        env.log.fatal("test needs NUM_CHANNELS=8");
+        return;
+      end
+      enable = channel_mask() & ~(32'h1 << Disabled);
+      set_channels(enable, enable, 0, 0);
+      write(`MH_REG_IRQ_ENABLE, IrqAll);
+      env.traffic.lead = 400;
+      start_run();
+      wait_frames(2);
+
+      for (int round = 0; round < Rounds; round++) begin
+        t0 = env.frame.t0;
+        x = env.next_t0();
+        if (env.now + 10 > t0 + 250) fail($sformatf("round %0d starts late, in cycle %0d", round, env.now));
+        wait_until(t0 + 240);
+        for (int k = 0; k < 4; k++) slot[k] = x + env.slot_first + k * env.slot_pitch;
+        note($sformatf("round %0d, strobe at T0 %0d", round, x));
+
+        // Clear every status bit and flag
+        void'(env.queue_apb(1'b1, `MH_REG_IRQ_STATUS, IrqAll, t0 + 250));
+        void'(env.queue_apb(1'b1, `MH_REG_UNDERRUN_FLAGS, '1, t0 + 252));
+        void'(env.queue_apb(1'b1, `MH_REG_OVERRUN_FLAGS, '1, t0 + 254));
+        void'(env.queue_apb(1'b1, `MH_REG_DROP_FLAGS, '1, t0 + 256));
+
+        // Ignored strobe while slots are pending, illegal channel, duplicate beat
+        probes.delete();
+        env.extra_strobe(t0 + 300);
+        add(round, "strobe error", `MH_REG_STROBE_ERR_COUNT, 0, 0, `MH_IRQ_STROBE_ERR, t0 + 301);
+        if (round < 12) begin
+          env.add_beat(Sin, x - 1500, env.num_channels + round, round % 2, 16'h0BAD);
+          add(round, "illegal channel", `MH_REG_PROTOCOL_COUNT, 0, 0, `MH_IRQ_PROTOCOL, x - 1499);
+        end
+        env.add_beat(Rin, x - 800, Overrun, 0, 16'(rng.next()));
+        add(round, "duplicate beat", channel_reg(Overrun, `MH_REG_CH_OVERRUN_COUNT),
+            `MH_REG_OVERRUN_FLAGS, Overrun, `MH_IRQ_OVERRUN, x - 799);
+
+        // Events of the strobe itself, one kind per round
+        if (round < 6) begin
+          add(round, "accepted strobe", `MH_REG_FRAME_COUNT, 0, 0, `MH_IRQ_FRAME, x);
+        end else if (round < 12) begin
+          void'(remove_beat(Rin, Underrun, 0));
+          add(round, "missing sample", channel_reg(Underrun, `MH_REG_CH_UNDERRUN_COUNT),
+              `MH_REG_UNDERRUN_FLAGS, Underrun, `MH_IRQ_UNDERRUN, x + 1);
+        end else begin
+          env.add_beat(Rin, x - 1200, Disabled, 0, 16'h0EE0);
+          add(round, "unexpected entry", `MH_REG_PROTOCOL_COUNT, 0, 0, `MH_IRQ_PROTOCOL, x + 1);
+        end
+
+        // A stall over two slots drops the second sample and makes the first late
+        env.sink[Sout].add_stall(slot[0], slot[1] + 10);
+        add(round, "Sout drop", channel_reg(0, `MH_REG_CH_DROP_COUNT), `MH_REG_DROP_FLAGS, 0,
+            `MH_IRQ_DROP, slot[1]);
+        add(round, "late Sout", `MH_REG_LATE_SOUT_COUNT, 0, 0, `MH_IRQ_LATE, slot[1] + 11);
+        env.sink[Rout].add_stall(slot[2], slot[3] + 10);
+        add(round, "Rout drop", channel_reg(1, `MH_REG_CH_DROP_COUNT), `MH_REG_DROP_FLAGS, 1,
+            `MH_IRQ_DROP, slot[3]);
+        add(round, "late Rout", `MH_REG_LATE_ROUT_COUNT, 0, 0, `MH_IRQ_LATE, slot[3] + 11);
+
+        // Queue the reads in cycle order, with the status clear between the two stalls
+        foreach (probes[i]) begin
+          if (probes[i].what == "Rout drop") begin
+            void'(env.queue_apb(1'b1, `MH_REG_IRQ_STATUS, IrqAll, x + 150));
+          end
+          probes[i].first  = env.queue_apb(1'b0, probes[i].addr, 0, probes[i].first_cycle());
+          probes[i].second = env.queue_apb(1'b0, probes[i].addr, 0, probes[i].first_cycle() + 2);
+        end
+        wait_until(x + 240);
+        foreach (probes[i]) judge(probes[i]);
+      end
+      note($sformatf("%0d register pairs read around their update", judged));
+      check(judged == 7 * Rounds + 12, "a probe was not judged");
+      check_quiet("end");
     endtask
   endclass
 
@@ -3167,6 +3334,11 @@ package mh_tb_tests_pkg;
       end
       "frame_load_wb": begin
         mh_tb_test_frame_load_wb test;
+        test = new();
+        return test;
+      end
+      "event_timing": begin
+        mh_tb_test_event_timing test;
         test = new();
         return test;
       end
