@@ -22,7 +22,7 @@ NLP_RTL := $(addprefix $(RTL_DIR)/,mh_ram_sp.v mh_nlp_path.v mh_nlp_refit.v mh_n
 NLP_TB := dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv dv/unit/mh_nlp_tb.sv
 NLP_CHECKERS := $(sort $(wildcard dv/checkers/mh_nlp*_sva.sv))
 SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-	-Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O2 -MAKEFLAGS OPT_FAST=-O2
+	-Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS OPT_FAST=-O2
 RUN_FLAGS := +verilator+rand+reset+2
 COV_FLAGS :=
 COV_VLT = $(filter %.vlt,$(COV_FLAGS))
@@ -49,7 +49,7 @@ TESTS := \
 	basic@mid random_traffic@mid random_traffic@mid:2 random_traffic@mid:3 \
 	reset_mid_traffic@mid reset_mid_traffic@mid:2 reset_mid_traffic@mid:3 enable_disable@mid \
 	strobe_edge_beats@mid strobe_edge_beats@mid:2 \
-	port_errors@mid port_errors@mid:2 strobe_errors@mid long_stall@mid long_stall@mid:2 \
+	port_errors@mid port_errors@mid:2 event_timing@mid strobe_errors@mid long_stall@mid long_stall@mid:2 \
 	clipped_near_silent_far@mid clear_while_frozen@mid \
 	dtd_double_talk@mid dtd_echo_jump@mid dtd_epc@mid dtd_diverge@mid dtd_clipped_silent_far@mid \
 	dtd_sin_gap@mid \

@@ -8,6 +8,9 @@ transaction layer around it models the frame schedule, the slot table, the
 input sorting, the output registers under the sink's stalls and the register
 file. The top-level scoreboard compares every Sout and Rout beat (data, TUSER
 and the cycle in which TVALID rises) and every register read with these models.
+Port events reach the register model at the cycle that the specification gives
+for each of them, so every read and the ``irq`` level in every cycle are
+compared exactly, in traffic as well as in quiet stretches.
 
 Only the filter with the coefficient and history memory, and the nonlinear
 processor, have a testbench of their own, because their pipeline timing,
@@ -77,12 +80,15 @@ Parameter sets
      - 1024
      - 64
      - 16
-     - 5,500
+     - 4,000
      - Convergence and the floating-point comparison
 
-The ERLE runs use four channels and a short slot table because a second of
-channel time at the shipped frame length would take too long in simulation. The
-channel arithmetic does not depend on the number of channels or the slot table.
+The ERLE runs use four channels, a short slot table and a strobe period fitted
+to their mode mix (two narrowband and two wideband channels, with room for the
+tail and a comfort-noise refit) because a second of channel time at the shipped
+frame length would take too long in simulation. The channel arithmetic does not
+depend on the number of channels, the slot table or the strobe period, and the
+runs fail if any strobe is ignored.
 The comfort-noise level runs on the same set, because the full 64 ms tail sets
 how long the far end must be quiet before the background is taken. The other
 processor tests run on the mid set, where the short tail converges in tens of
@@ -136,6 +142,12 @@ Tests
    * - ``port_errors``
      - mid
      - Exact counters, flags and interrupts for port errors, W1C against a set
+   * - ``event_timing``
+     - mid
+     - Each counter, channel flag and ``IRQ_STATUS`` bit read in the cycle
+       before, the cycle of and the cycle after its update, for accepted and
+       ignored strobes, illegal channels, duplicate beats, missing samples,
+       unexpected entries, drops and late Sout and Rout handshakes
    * - ``strobe_errors``
      - mid
      - Early strobe ignored and flagged, missing strobe stalls the schedule
@@ -157,7 +169,10 @@ Tests
      - Frame load of 32 wideband channels against the 36,000-cycle target
    * - ``slot_2000``
      - ship
-     - Slot variation over 2,000 frames of mixed traffic
+     - Slot variation over 2,000 frames of mixed traffic: missing and duplicate
+       beats on both streams, unexpected entries, beats in T0-1 and T0, enable,
+       mode, freeze, bypass and clear of random channels, random reads and
+       writes including T0-1 and T0, random and long output stalls
    * - ``erle``
      - erle
      - ERLE after 1 s against the 30 dB target, and sample dumps for the
