@@ -174,10 +174,11 @@ Tests
        model, with the far-end, detector and tone results at random delays
        within their budgets, the reciprocal stalled at random, gating, ramps,
        fades, missing samples, restarts, resets inside a record or refit, and
-       refits that succeed or are skipped. Sout within 180 cycles of
-       ``rec_taken``, ``nlp_idle`` again within 200 and ``nlp_busy`` low within
-       1,000 cycles of the closing record. It also writes every refit for
-       ``cng_check``.
+       refits that fit, fall back to a flat filter or are skipped. Sout within
+       180 cycles of ``rec_taken``, ``nlp_idle`` again within 200, and
+       ``nlp_busy`` high from the cycle after ``rec_taken`` and low within 200
+       cycles of the last record or 1,000 of the closing record. It also writes
+       every refit for ``cng_check``.
    * - ``cng_check``
      - model
      - Every refit of the ``nlp`` runs repeated bit-exactly in Python and

@@ -50,12 +50,17 @@ def isqrt(value):
     return root
 
 
+def gain(bg, rho):
+    return isqrt((3 * bg * rho) >> 18)
+
+
 def refit(block, count, bg, min_qualify):
     """Fixed-point refit, written again from the specification's pseudo-code."""
+    flat = [0] * ORDER
     if count < max(min_qualify, 1):
         return "skipped", None, 0, 0, 0
     if block[0] <= 0:
-        return "zero", None, 0, 0, 0
+        return "zero", flat, gain(bg, 65536), 65536, 0
     j = msb(block[0])
     r = [(x >> (j - 22)) if j >= 22 else (x << (22 - j)) for x in block]
     r[0] += r[0] >> 9
@@ -68,7 +73,7 @@ def refit(block, count, bg, min_qualify):
         rr, kk = recip(energy)
         kq = -((acc * rr + (1 << kk)) >> (kk + 1))
         if kq <= -32768 or kq >= 32768:
-            return "rejected", None, 0, 0, m
+            return "rejected", flat, gain(bg, 65536), 65536, m
         old = list(a)
         for i in range(1, m):
             a[i] = sat21(old[i] + ((kq * old[m - i] + (1 << 14)) >> 15))
@@ -76,8 +81,7 @@ def refit(block, count, bg, min_qualify):
         f = ((1 << 30) - kq * kq) >> 14
         energy = (energy * f) >> 16
         rho = (rho * f) >> 16
-    g = isqrt((3 * bg * rho) >> 18)
-    return "accepted", a[1:], g, rho, 0
+    return "accepted", a[1:], gain(bg, rho), rho, 0
 
 
 def float_fit(block):
@@ -127,12 +131,14 @@ def check_file(path, stats):
                 print(f"{where}: model says {outcome} at step {step}, check says {result} at {fail_step}")
                 failures += 1
                 continue
-            if result != "accepted":
+            if result == "skipped":
                 continue
             if a_fixed != a_model or g_fixed != g_model or rho_fixed != rho_model:
                 print(f"{where}: model fit {a_model} g {g_model} rho {rho_model}, "
                       f"check {a_fixed} g {g_fixed} rho {rho_fixed}")
                 failures += 1
+                continue
+            if result != "accepted":
                 continue
 
             # Stability of the accepted filter

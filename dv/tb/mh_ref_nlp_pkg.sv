@@ -13,7 +13,7 @@ package mh_ref_nlp_pkg;
   localparam longint NoiseMax = 64'sd32767;
   localparam longint NoiseMin = -64'sd32768;
 
-  // Outcome of a refit
+  // Outcome of a refit: too few samples, flat after R[0] = 0 or a rejected step, or fitted
   localparam int FitSkipped = 0;
   localparam int FitZero = 1;
   localparam int FitRejected = 2;
@@ -111,6 +111,13 @@ package mh_ref_nlp_pkg;
     return value;
   endfunction
 
+  // Excitation gain for the prediction error power rho
+  function automatic void mh_ref_nlp_gain(ref mh_ref_nlp_refit_t fit,
+                                          input longint unsigned rho);
+    fit.rho = int'(rho);
+    fit.g = int'(mh_ref_isqrt((3 * (fit.bg & PowerMask) * rho) >> 18));
+  endfunction
+
   // Refit of one closed block
   function automatic void mh_ref_nlp_refit(ref mh_ref_nlp_refit_t fit, input int min_qualify,
                                            input mh_ref_nlp_recip reciprocal);
@@ -134,13 +141,14 @@ package mh_ref_nlp_pkg;
     fit.rho = 0;
     foreach (fit.r[i]) fit.r[i] = 0;
 
-    // Skip a thin or silent block
+    // Skip a thin block, and give a silent one a flat filter
     if (fit.count < ((min_qualify > 1) ? min_qualify : 1)) begin
       fit.outcome = FitSkipped;
       return;
     end
     if (fit.block[0] <= 0) begin
       fit.outcome = FitZero;
+      mh_ref_nlp_gain(fit, Unity);
       return;
     end
 
@@ -165,6 +173,7 @@ package mh_ref_nlp_pkg;
       if (kq <= -32768 || kq >= 32768) begin
         fit.outcome = FitRejected;
         fit.failed_step = m;
+        mh_ref_nlp_gain(fit, Unity);
         return;
       end
       previous = a;
@@ -178,12 +187,11 @@ package mh_ref_nlp_pkg;
       rho = (rho * f) >> 16;
     end
 
-    // Set the excitation gain
     for (int i = 1; i <= Order; i++) fit.a[i-1] = int'(a[i]);
-    fit.rho = int'(rho);
-    fit.g = int'(mh_ref_isqrt((3 * (fit.bg & PowerMask) * rho) >> 18));
     fit.outcome = FitAccepted;
+    mh_ref_nlp_gain(fit, rho);
   endfunction
+
 
   // The channel class belongs in its package's file
   // verilator lint_off DECLFILENAME
@@ -269,6 +277,11 @@ package mh_ref_nlp_pkg;
       refit_ran = 1'b0;
     endfunction
 
+    // A zero step switches in one sample
+    function int step_of(bit [15:0] field);
+      return (field == 0) ? Unity : int'(field);
+    endfunction
+
     function bit closes_now();
       return frame >= 0 && int'(frame % PhaseFrames) == channel && closed_frame != frame;
     endfunction
@@ -307,7 +320,7 @@ package mh_ref_nlp_pkg;
       refits[result.outcome]++;
       last_refit = result;
       refit_ran = 1'b1;
-      if (result.outcome == FitAccepted) begin
+      if (result.outcome != FitSkipped) begin
         pending = 1'b1;
         pending_fit = result;
       end
@@ -344,9 +357,9 @@ package mh_ref_nlp_pkg;
       taps = in.wideband ? max_taps : max_taps / 2;
       smooth = int'(cfg.background[7:0]);
       threshold = int'($signed(cfg.gate[15:0]));
-      fade = int'(cfg.gate[31:16]);
-      attack = int'(cfg.ramp[15:0]);
-      release_step = int'(cfg.ramp[31:16]);
+      fade = step_of(cfg.gate[31:16]);
+      attack = step_of(cfg.ramp[15:0]);
+      release_step = step_of(cfg.ramp[31:16]);
       target_v = in.disabled ? 0 : Unity;
       e = longint'(in.e);
       d = longint'(in.d);
@@ -395,7 +408,7 @@ package mh_ref_nlp_pkg;
         lfsr = (lfsr >> 1) ^ (lfsr[0] ? LfsrTaps[31:0] : 32'd0);
       end
       u = shortint'(lfsr[15:0]);
-      x = (longint'(g) * longint'(u)) >>> 17;
+      x = (longint'(g) * longint'(u) + (64'sd1 <<< 16)) >>> 17;
       feedback = 0;
       for (int i = 1; i <= Order; i++) feedback += longint'(a[i-1]) * longint'(cn_past[i]);
       noise = mh_ref_nlp_clamp(x - ((feedback + (64'sd1 <<< 14)) >>> 15), NoiseMin, NoiseMax);
@@ -404,7 +417,7 @@ package mh_ref_nlp_pkg;
 
       // Decide the gate and move the weights
       on = cfg.enable && !in.off && !in.disabled;
-      gate = on && in.far && !in.dt && (int'(in.erl) + int'(in.erle) >= threshold);
+      gate = on && fit && in.far && !in.dt && (int'(in.erl) + int'(in.erle) >= threshold);
       target_w = gate ? 0 : Unity;
       if (v < target_v) v = (v + fade < target_v) ? v + fade : target_v;
       else v = (v - fade > target_v) ? v - fade : target_v;

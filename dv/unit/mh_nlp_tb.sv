@@ -216,6 +216,7 @@ module mh_nlp_tb #(
   // Refit tracking
   longint close_cycle;
   bit refit_watch;
+  longint last_taken;
 
   // Reciprocal pipeline
   int ready_policy;
@@ -271,6 +272,7 @@ module mh_nlp_tb #(
     recip_mant.delete();
     recip_exp.delete();
     refit_watch = 1'b0;
+    last_taken = -1;
     ready_low = 0;
   endfunction
 
@@ -281,6 +283,7 @@ module mh_nlp_tb #(
     channel = flight.channel;
     in_flight = 1'b1;
     taken_cycle = cycle;
+    last_taken = cycle;
     idle_checked = 1'b0;
     far_due = cycle + agent_range(1, int'(FarBudget));
     dtd_due = cycle + agent_range(1, int'(ResultBudget));
@@ -394,13 +397,23 @@ module mh_nlp_tb #(
         if (!nlp_idle) fail($sformatf("nlp_idle still low %0d cycles after rec_taken",
                                       cycle - taken_cycle));
       end
+      // Busy from the cycle after rec_taken until the record and its refit are done
+      if (last_taken >= 0 && cycle == last_taken + 1 && !nlp_busy) begin
+        fail("nlp_busy low in the cycle after rec_taken");
+      end
       if (nlp_busy) begin
         busy_cycles++;
-        if (!refit_watch) fail("nlp_busy high with no block closed");
-        else if (cycle - close_cycle > RefitBudget)
-          fail($sformatf("refit still busy %0d cycles after the closing record",
-                         cycle - close_cycle));
-        else if (cycle - close_cycle > longest_refit) longest_refit = cycle - close_cycle;
+        if (last_taken < 0 || cycle - last_taken > RecordBudget) begin
+          if (!refit_watch) begin
+            fail($sformatf("nlp_busy high %0d cycles after rec_taken with no block closed",
+                           cycle - last_taken));
+          end else if (cycle - close_cycle > RefitBudget) begin
+            fail($sformatf("refit still busy %0d cycles after the closing record",
+                           cycle - close_cycle));
+          end
+        end
+        if (refit_watch && cycle - last_taken > RecordBudget && cycle - close_cycle > longest_refit)
+          longest_refit = cycle - close_cycle;
       end
 
       // Results of the record in flight, delivered for the next cycle
@@ -897,12 +910,12 @@ module mh_nlp_tb #(
     $display("ramping %0d, fading %0d, qualified %0d, close then subframe 1 in a frame %0d",
              records_ramping, records_fading, records_qualified, close_same_frame);
     $display("records with fitted comfort noise in Sout %0d", records_noise_heard);
-    $display("refits: skipped %0d, R[0] zero %0d, rejected %0d, accepted %0d",
+    $display("refits: skipped %0d, flat after R[0] = 0 %0d, flat after a rejected step %0d, fitted %0d",
              refit_outcomes[FitSkipped], refit_outcomes[FitZero], refit_outcomes[FitRejected],
              refit_outcomes[FitAccepted]);
     $display("reciprocals %0d (%0d stalled cycles), restarts %0d, resets %0d, frames %0d",
              recip_requests, recip_stalled, restarts, resets, frames);
-    $display("longest rec_taken to Sout %0d cycles, longest close to refit end %0d cycles",
+    $display("longest rec_taken to Sout %0d cycles, longest refit alone %0d cycles after its record",
              longest_sout, longest_refit);
     if (records_checked == 0) fail("no record checked");
     if (records_gated == 0 || records_full_noise == 0) fail("the gate never closed fully");
