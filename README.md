@@ -71,11 +71,13 @@ packages and runs `make lint elab test mutants`. The test plan is in
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Slot variation over 2,000 frames of mixed traffic, shipped size | 0 cycles | 0 cycles (130,910 beats) | `make test` (`slot_2000`) |
+| Slot variation over 2,000 frames of mixed traffic, shipped size | 0 cycles | 0 cycles (171,136 beats, 158 dropped, 1,301 late), measured before the detectors and NLP were merged | `make test` (`slot_2000`) |
 | Frame load, 32 wideband channels | 36,000 cycles | 33,972 cycles | `make test` (`frame_load_wb`) |
 | ERLE after 1 s, white noise, ERL 6 to 20 dB, up to 40 ms delay | 30 dB | 34.1 to 41.3 dB (lowest 10 ms window after 1 s, four channels) | `make test` (`erle`) |
 | Fixed point against floating-point IPNLMS, every 10 ms window | within 1 dB | 0.52 dB largest difference | `make test` (`erle`, `ipnlms_float`) |
 | Pulse-train far end (voiced speech), ERLE in the last 100 ms | converges | 44.0 to 49.3 dB | `make test` (`pulse_far_end`) |
+| `make test` on 8 cores | 10 minutes | not timed end to end; `slot_2000` alone needs about 14 minutes of CPU (0.43 s a frame) | `make test` |
+| `.ci/run` on 2 cores (`taskset -c 0,1`, `JOBS=2`) | 60 minutes | not timed | `.ci/run` |
 | Mutants killed | every row | 17 of 19 killed, 2 waived with reasons | `make mutants` |
 | Cells and RAM macros, full size | | 162,831 cells, 32 fakeram7_2048x39 | `make synth` |
 | Worst setup slack at the slow corner, before placement | 0 ps or more | +302 ps (a port path), +1,101 ps between registers | `make synth` |
@@ -83,7 +85,13 @@ packages and runs `make lint elab test mutants`. The test plan is in
 | RTL line and branch coverage | 90% | 99.1% lines, 99.2% branches (4 exclusions with reasons), measured on this RTL before the last six test entries were added | `make coverage` |
 
 The ERLE figure is echo power over residual echo power, with the near-end noise
-removed as the specification defines it. The synthesis figures come before
+removed as the specification defines it. The `slot_2000` run carried 624
+missing samples, 340 duplicate beats, 544 swaps with unexpected entries, 598
+input beats in T0-1 and 591 in T0, 10,975 register reads (609 in T0-1, 579 in
+T0 and 575 just after) and 3,826 writes (390 in T0-1 and 422 in T0), among them
+about 400 each of enable, wideband, freeze, bypass and clear changes of random
+channels, with random output stalls and 31 long ones. It took 727 s of CPU on a
+machine loaded with 10 to 14 runnable jobs on 8 cores. The synthesis figures come before
 placement, with no wire parasitics, so they are an early indication only. No
 layout has been run.
 
@@ -103,15 +111,19 @@ Features not built yet:
 
 Open points in verification:
 
-- The latency from a port event to its counter, flag and interrupt status bit
-  is not specified. The testbench accepts any value reached within 80 cycles of
-  an event, and exact values only in the quiet part of a frame.
+- The detector events (EPC, DIVERGE and the tone status bits) reach their
+  registers at a cycle that the ports do not show, only by the end of the
+  frame's engine activity, so their counters and status bits cannot be checked
+  at an exact cycle in traffic.
 - The low-priority reciprocal port is tied off at the top level, so no committed
   test exercises it or its arbitration against the step computation.
-- `slot_2000` runs mixed modes, mode changes and output stalls, but no port
-  errors or register faults.
+- At the shipped size every TUSER channel number is a legal channel, so
+  `slot_2000` carries unexpected entries but no beat for an illegal channel.
 - Mutant M05 is waived as equivalent by reasoning, without an eqy or mcy
   proof, and M12 is waived because it hangs the simulator at time zero.
 - Coverage, formal proofs and layout are not part of CI yet, and no layout has
-  been run. `make test` takes about 15 minutes on 8 cores, over the aim of ten,
-  because `slot_2000` simulates 96 million cycles with every checker bound.
+  been run.
+- `make test` misses the ten-minute aim. `slot_2000` simulates 96 million
+  cycles, and with the detectors and NLP in the design each frame costs about
+  0.43 s of CPU, of which about three quarters is the RTL itself (the register
+  file alone about a quarter) and the bound checkers about a tenth.
