@@ -36,8 +36,9 @@ module mh_nlp_refit_tb;
   localparam int ReadyAlways = 0;
   localparam int ReadyRandom = 1;
   localparam int ReadyLongStall = 2;
-  localparam int ReadyWorst = 3;
-  localparam int ReadyPolicies = 4;
+  localparam int ReadyPeriodic = 3;
+  localparam int ReadyHold = 4;
+  localparam int ReadyPolicies = 5;
   localparam int StallMax = 40;
 
   // Refit outcomes
@@ -109,6 +110,7 @@ module mh_nlp_refit_tb;
   longint unsigned rng_state;
   int ready_policy;
   int stall_left;
+  int request_age;
 
   // Statistics and corners reached
   int outcome_count[Outcomes];
@@ -547,7 +549,8 @@ module mh_nlp_refit_tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       lp_recip_ready <= 1'b0;
-      stall_left = 0;
+      stall_left  = 0;
+      request_age = 0;
     end else begin
       case (ready_policy)
         ReadyRandom: lp_recip_ready <= (draw_range(0, 99) >= 40);
@@ -562,7 +565,7 @@ module mh_nlp_refit_tb;
             lp_recip_ready <= 1'b1;
           end
         end
-        ReadyWorst: begin
+        ReadyPeriodic: begin
           if (stall_left > 0) begin
             stall_left--;
             lp_recip_ready <= 1'b0;
@@ -570,6 +573,11 @@ module mh_nlp_refit_tb;
             stall_left = StallMax;
             lp_recip_ready <= 1'b1;
           end
+        end
+        // Hold every request off for StallMax cycles
+        ReadyHold: begin
+          request_age = lp_recip_req ? request_age + 1 : 0;
+          lp_recip_ready <= (request_age >= StallMax);
         end
         default: lp_recip_ready <= 1'b1;
       endcase
@@ -954,9 +962,9 @@ module mh_nlp_refit_tb;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
-    // Directed blocks with an always-ready port, then with the worst stalls
+    // Directed blocks with an always-ready port, then with every request held off
     run_directed();
-    ready_policy = ReadyWorst;
+    ready_policy = ReadyHold;
     run_directed();
 
     // Random blocks
