@@ -23,6 +23,8 @@ module mh_invariant_sva #(
     input logic [31:0] tone_disable,
     input logic                dtd_clear_valid,
     input logic [`MH_CH_W-1:0] dtd_clear_channel,
+    input logic                dtd_done,
+    input logic                tone_done,
 
     input logic                  job_valid,
     input logic [  `MH_CH_W-1:0] job_channel,
@@ -165,6 +167,37 @@ module mh_invariant_sva #(
       end
     end
   end
+
+  // Record in the detectors, from rec_taken to each unit's done
+  logic tail_dtd_wait_reg;
+  logic tail_tone_wait_reg;
+  logic [`MH_CH_W-1:0] tail_channel_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_dtd_wait_reg  <= 1'b0;
+      tail_tone_wait_reg <= 1'b0;
+      tail_channel_reg   <= '0;
+    end else if (rec_taken) begin
+      tail_dtd_wait_reg  <= 1'b1;
+      tail_tone_wait_reg <= 1'b1;
+      tail_channel_reg   <= rec_channel;
+    end else begin
+      if (dtd_done) tail_dtd_wait_reg <= 1'b0;
+      if (tone_done) tail_tone_wait_reg <= 1'b0;
+    end
+  end
+
+  // Start a pass only after both detectors finish the channel's previous
+  // record, because its mode depends on their flags and divergence clear
+  a_job_after_detectors :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid |-> !((tail_dtd_wait_reg || tail_tone_wait_reg) && tail_channel_reg == job_channel))
+  else
+    $error(
+        "job for channel %0d starts before the detectors finish its previous record",
+        job_channel
+    );
 
   // One job at a time, returned by rec_taken
   a_one_job :
@@ -367,6 +400,8 @@ bind mh_lec mh_invariant_sva #(
     .tone_disable(tone_disable),
     .dtd_clear_valid(dtd_clear_valid),
     .dtd_clear_channel(dtd_clear_channel),
+    .dtd_done(dtd_done),
+    .tone_done(tone_done),
     .job_valid(job_valid),
     .job_channel(job_channel),
     .job_wideband(job_wideband),
