@@ -565,7 +565,8 @@ The detector processes a record that is not missing in this order::
 
     # Geigel test confirmed by NCC
     hit     = (|d| << 15) >= THETA * M           |-2^15| = 2^15
-    trained = peak >= TRAINED * 256              signed, peak before this record
+    trained = peak >= TRAINED * 256 and mode != CLEAR and mode != HOLD_ZERO
+                                                 signed, peak before this record
     if far = 0:                                 hang = 0,         dt = 0
     elif hit and trained and ncc(Pyd, Pd, Py):  hang = HANGOVER,  dt = 1
     elif hang > 0:                              hang = hang - 1,  dt = 1
@@ -607,11 +608,14 @@ would otherwise reach into the next far-end burst.
 
 A hit is confirmed only once the channel is trained, that is once its ERLE has
 reached TRAINED dB since the last restart, clear or divergence (an echo-path
-change restarts the peak from the current ERLE). Before that the echo estimate
+change restarts the peak from the current ERLE), and only on a record whose
+pass used the stored coefficients. Before that the echo estimate
 carries too little of the echo to tell echo from near-end speech, and a
 confirmed hit would freeze the very adaptation that trains it. At an ERL of
 6 dB the echo itself often reaches the Geigel threshold, so without this rule
-a cleared channel can stay frozen for many frames.
+a cleared channel can stay frozen for many frames. A clear-pending pass has
+y = 0 in the same way, so a clear requested while the channel is held is
+performed at the first pass after the hold, not delayed by false double talk.
 
 The cross-correlation test ``Pyd^2 <= NCC_T2 * Pd * Py / 2^16`` is made on
 16-bit mantissas. ``norm(V)`` and the MSB index are as in Step scalars::
