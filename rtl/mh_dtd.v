@@ -674,11 +674,13 @@ module mh_dtd #(
   // Compare the peak with TRAINED
   // The peak still holds its value from before the record until StepTrack,
   // which lets the comparison be registered ahead of the decision. TRAINED is
-  // unsigned and needs a bit above the peak's sign.
+  // unsigned and needs a bit above the peak's sign. A pass with zero
+  // coefficients has no echo estimate, so it never counts as trained.
   always @(posedge clk) begin
     if (step_reg == StepCompare) begin
       trained_reg <= ($signed({peak_reg[FieldW-1], peak_reg}) >=
-          $signed({1'b0, trained_db_reg, {DbFracW{1'b0}}}));
+          $signed({1'b0, trained_db_reg, {DbFracW{1'b0}}})) &&
+          (mode_reg != `MH_MODE_CLEAR) && (mode_reg != `MH_MODE_HOLD_ZERO);
     end
   end
 

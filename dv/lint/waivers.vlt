@@ -1,11 +1,9 @@
 `verilator_config
 
-// Each unit takes only its own fields of the shared detector registers: mh_norm
-// reads MU_EPC of EPC_BOOST, mh_dtd reads its TIME, and DTD_NCC has no field
-// above bit 23
+// Each unit takes only its own fields of the shared detector register EPC_BOOST:
+// mh_norm reads MU_EPC and mh_dtd reads TIME
 lint_off -rule UNUSEDSIGNAL -file "rtl/mh_norm.v" -match "*'cfg_epc_boost'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/mh_dtd.v" -match "*'cfg_epc_boost'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/mh_dtd.v" -match "*'cfg_dtd_ncc'*"
 
 // mh_nlp forms Sout from e(n), d(n) and the disable flag, so the record's own Sout
 // field, which the filter's unit testbench checks, has no reader at the top level
