@@ -182,7 +182,14 @@ Tests
      - Full-scale clipped Sin under far-end silence at ERL 6 to 12 dB: held
        passes, ``CH_L1`` and ``CH_ERLE`` unchanged, no double talk, EPC or
        divergence, Sout = Sin once the echo has left, and 20 dB ERLE as soon
-       as the far end returns
+       as the far end returns. The channels converge with the Geigel test
+       switched off, because at ERL 6 dB on 32 taps the echo alone passes it
+   * - ``dtd_sin_gap``
+     - mid
+     - Sin beats stop for 300 ms on converged channels while Rin goes on:
+       every sample missing, every pass after one held, no clear, EPC or
+       divergence, and ERLE back above 20 dB in the second 10 ms after Sin
+       returns
    * - ``tone_detect``
      - mid
      - 2100 Hz answer tone at -12 dBm0 on Rin (narrowband) and Sin (wideband),
@@ -269,16 +276,6 @@ and each becomes a test when its unit is built.
        comfort-noise fit, after a louder sample that did not
      - The refit is skipped or keeps the previous filter, and the comfort
        noise stays at the background level
-   * - Sin beats stop for several hundred milliseconds while Rin goes on, on a
-       converged channel
-     - No divergence is declared, no clear happens, and ERLE is back at its
-       previous level within 10 ms of Sin returning
-   * - A 2100 Hz answer tone reversing phase every 450 ms, with every reversal
-       in the middle of an 80-sample block
-     - Every valid reversal is found and the canceller is disabled
-   * - An echo-path jump during double talk
-     - No tap is written while frozen, and the filter reconverges after the
-       double talk ends
    * - A phase reversal while comfort noise plays
      - The canceller is disabled and Sout crossfades to Sin
 

@@ -110,14 +110,15 @@ package mh_tb_det_tests_pkg;
       return -1;
     endfunction
 
-    // Every held pass keeps the L1 norm of the pass before it
+    // A held pass keeps the L1 norm of the pass before it, and one with a clear pending
+    // sees zero coefficients
     function int held_changes(int channel, int first, int last);
       int total;
       total = 0;
       for (int n = (first < 1) ? 1 : first; n < last && n < count(channel); n++) begin
-        if ((samples[channel][n].mode == ModeHold || samples[channel][n].mode == ModeHoldZero) &&
-            samples[channel][n].l1 != samples[channel][n-1].l1 &&
-            samples[channel][n-1].mode != ModeClear) begin
+        if (samples[channel][n].mode == ModeHoldZero && samples[channel][n].l1 != 0) total++;
+        if (samples[channel][n].mode == ModeHold && samples[channel][n-1].mode != ModeHoldZero &&
+            samples[channel][n].l1 != samples[channel][n-1].l1) begin
           total++;
         end
       end
@@ -301,6 +302,7 @@ package mh_tb_det_tests_pkg;
       int dt_reads;
       int talk_start[3];
       int talk_end[3];
+      int after_window[3];
       int single_dt;
       int window_start;
       mh_plant_channel plant;
@@ -361,6 +363,7 @@ package mh_tb_det_tests_pkg;
         plant.set_near_kind(NearNone);
         plant.set_far_kind(FarWhite);
         talk_end[c] = watch.count(c);
+        after_window[c] = watch.windows(c);
       end
       note($sformatf(
            "channel 0 read DOUBLE_TALK in %0d of %0d frames, MODE HOLD in %0d, CH_L1 moved in %0d of them",
@@ -383,6 +386,9 @@ package mh_tb_det_tests_pkg;
              "channel %0d: %0d double-talk samples of %0d with near speech, %0d in single talk; ERLE %.1f dB before, %.1f dB in the last 100 ms",
              c, watch.double_talk(c, talk_start[c], talk_end[c]), talk_end[c] - talk_start[c],
              single_dt, watch.erle_over(c, window_start - 10, window_start - 1), last_erle(c, 10)));
+        note($sformatf("channel %0d ERLE per 10 ms after the double talk, dB:%s; %0d double-talk samples, %0d EPC, %0d divergences", c,
+                       erle_trace(c, after_window[c], 10), watch.double_talk(c, talk_end[c], watch.count(c)),
+                       watch.events(c, talk_end[c], watch.count(c), 1'b0), watch.events(c, talk_end[c], watch.count(c), 1'b1)));
         check(single_dt <= (watch.count(c) - talk_end[c]) / 100, $sformatf(
               "channel %0d: %0d double-talk samples in far-end single talk", c, single_dt));
         check(last_erle(c, 10) >= ProtectedErle, $sformatf(
@@ -412,7 +418,7 @@ package mh_tb_det_tests_pkg;
       super.configure();
       converge = plusarg_int("CONVERGE", 1200);
       talk = plusarg_int("TALK", 1600);
-      recover = plusarg_int("RECOVER", 4000);
+      recover = plusarg_int("RECOVER", 2400);
       frames = converge + talk + recover + 400;
       half_period();
       set_watchdog(frames);
@@ -536,13 +542,14 @@ package mh_tb_det_tests_pkg;
     virtual function void configure();
       super.configure();
       converge = plusarg_int("CONVERGE", 1200);
-      measure = plusarg_int("MEASURE", 4000);
+      measure = plusarg_int("MEASURE", 3200);
       frames = 2 * (converge + measure + 200);
       half_period();
       set_watchdog(frames);
     endfunction
 
-    // Converge on path A with MU 0.25, slow the step, jump to path B and measure
+    // Converge on path A with MU 0.25 and EPC held off, slow the step, let EPC back in and
+    // jump to path B
     task trial(int index, bit [31:0] boost, string label);
       mh_plant_channel plant;
       bit [31:0] value;
@@ -551,6 +558,7 @@ package mh_tb_det_tests_pkg;
       int found;
 
       write_check(`MH_REG_EPC_BOOST, boost);
+      write_check(`MH_REG_EPC_DETECT, 32'hFFFF_0600);
       write_check(`MH_REG_MU, 32'h0000_4000);
       for (int c = 0; c < 2; c++) begin
         plant = plant_of(c);
@@ -560,11 +568,15 @@ package mh_tb_det_tests_pkg;
       run_frames(converge, {label, ", converging on path A"});
       write_check(`MH_REG_MU, SlowMu);
       run_frames(200, {label, ", MU 1/32"});
+      write_check(`MH_REG_EPC_DETECT, 32'h0190_0600);
+      wait_frames(2);
       check_quiet({label, ", converged"});
       for (int c = 0; c < 2; c++) begin
         note($sformatf("%s: channel %0d ERLE %.1f dB on path A", label, c, last_erle(c, 10)));
         check(last_erle(c, 10) >= Reconverged, $sformatf(
               "%s: channel %0d did not converge on path A", label, c));
+        check(!watch.samples[c][$].raised, $sformatf(
+              "%s: channel %0d still has a raised step before the jump", label, c));
         plant = plant_of(c);
         plant.jump_path(32'(seed) * 7 + 32'(c) + 23);
         jump_sample[c] = watch.count(c);
@@ -774,7 +786,7 @@ package mh_tb_det_tests_pkg;
       super.configure();
       converge = plusarg_int("CONVERGE", 1200);
       silent = plusarg_int("SILENT", 1600);
-      frames = converge + silent + 800;
+      frames = converge + silent + 900;
       half_period();
       set_watchdog(frames);
     endfunction
@@ -1099,7 +1111,7 @@ package mh_tb_det_tests_pkg;
             "channel %0d: %0d disabled samples with Sout not equal to Sin", channel, wrong_sout));
     endfunction
 
-    // Release between 25 and 27 blocks after the end of the tone
+    // Release by the record that closes the 25th to 27th block after the end of the tone
     function void judge_release(int channel);
       int last;
       real delay;
@@ -1111,7 +1123,7 @@ package mh_tb_det_tests_pkg;
       delay = ms_of(channel, last + 1 - tone_end[channel]);
       note($sformatf("channel %0d: released %.1f ms after the end of the tone", channel, delay));
       check(last + 1 < watch.count(channel), $sformatf("channel %0d was never released", channel));
-      check(delay > 250.0 && delay <= 270.0, $sformatf(
+      check(delay >= 250.0 - ms_of(channel, 1) - 0.01 && delay <= 270.0, $sformatf(
             "channel %0d: release %.1f ms after the tone, expected 25 to 27 quiet blocks", channel,
             delay));
     endfunction

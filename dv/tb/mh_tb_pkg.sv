@@ -1410,6 +1410,7 @@ package mh_tb_pkg;
           subframes = send_wideband[c] ? 2 : 1;
           for (int s = 0; s < subframes; s++) begin
             source[c].next(sample.rin, sample.sin, sample.echo, sample.noise);
+            if (drop_sin[c]) sample.sin = 0;
             if (keep_samples) kept[c].push_back(sample);
             if (!rng.chance(missing_permille)) push(rin_beats, c, s, 16'(sample.rin));
             if (!drop_sin[c] && !rng.chance(missing_permille)) push(sin_beats, c, s, 16'(sample.sin));
