@@ -182,8 +182,7 @@ Tests
      - Full-scale clipped Sin under far-end silence at ERL 6 to 12 dB: held
        passes, ``CH_L1`` and ``CH_ERLE`` unchanged, no double talk, EPC or
        divergence, Sout = Sin once the echo has left, and 20 dB ERLE as soon
-       as the far end returns. The channels converge with the Geigel test
-       switched off, because at ERL 6 dB on 32 taps the echo alone passes it
+       as the far end returns
    * - ``dtd_sin_gap``
      - mid
      - Sin beats stop for 300 ms on converged channels while Rin goes on:

@@ -91,7 +91,7 @@ def update(h, a, b, s, u):
 
 
 LOG2_TABLE = [round(1024 * math.log2(1 + (2 * i + 1) / 128)) for i in range(64)]
-DET_DEFAULT = dict(geigel=0x00C84000, ncc=0x0096C000, detect=0x01900600,
+DET_DEFAULT = dict(geigel=0x00C84000, ncc=0x0696C000, detect=0x01900600,
                    boost=0x06408000, diverge=0x0320FA00)
 TONE_DEFAULT = dict(coef=0x56E3F5F5, block=0x0000A050, level=0x40001FE1,
                     timing=0x00322805, rot_nb=0x00007FFF, rot_wb=0x00007FFF,
@@ -144,6 +144,7 @@ class Dtd:
         if not missing:
             theta, hangover = reg['geigel'] & 0xFFFF, reg['geigel'] >> 16
             t2, smooth, track = reg['ncc'] & 0xFFFF, (reg['ncc'] >> 16) & 15, (reg['ncc'] >> 20) & 15
+            trained = self.peak >= ((reg['ncc'] >> 24) & 0xFF) * 256
             drop, hold = reg['detect'] & 0xFFFF, reg['detect'] >> 16
             limit, dtime = s16(reg['diverge']), reg['diverge'] >> 16
             self.Pd = leak(self.Pd, d * d, smooth)
@@ -152,7 +153,7 @@ class Dtd:
             hit = (abs(d) << 15) >= theta * M
             if not far:
                 self.hang, self.dt = 0, 0
-            elif hit and ncc(self.Pyd, self.Pd, self.Py, t2):
+            elif hit and trained and ncc(self.Pyd, self.Pd, self.Py, t2):
                 self.hang, self.dt = hangover, 1
             elif self.hang > 0:
                 self.hang, self.dt = self.hang - 1, 1
@@ -593,7 +594,7 @@ def rot2_vectors(rng):
     return [c + rot2(*c) for c in cases]
 
 
-DET_TRACE_REGS = dict(geigel=0x00034000, ncc=0x0032C000, detect=0x00040300,
+DET_TRACE_REGS = dict(geigel=0x00034000, ncc=0x0332C000, detect=0x00040300,
                       boost=0x0006C000, diverge=0x0004FF00)
 
 

@@ -252,7 +252,9 @@ package mh_ref_det_pkg;
       int unsigned diverge_time;
       int unsigned magnitude;
       int level;
+      int trained_level;
       bit hit;
+      bit trained;
 
       o.epc = 1'b0;
       o.diverge = 1'b0;
@@ -263,6 +265,7 @@ package mh_ref_det_pkg;
         hangover = geigel >> 16;
         smooth = int'((ncc >> 16) & 32'hF);
         track = int'((ncc >> 20) & 32'hF);
+        trained_level = int'((ncc >> 24) & 32'hFF) * 256;
         drop = int'(detect & 32'hFFFF);
         hold = detect >> 16;
         limit = int'(shortint'(diverge_reg[15:0]));
@@ -276,10 +279,11 @@ package mh_ref_det_pkg;
         // Geigel test confirmed by NCC
         magnitude = (d < 0) ? int'(-int'(d)) : int'(d);
         hit = (longint'(magnitude) << 15) >= longint'(theta) * longint'(max_abs);
+        trained = peak >= trained_level;
         if (!far_active) begin
           hang = 0;
           dt = 1'b0;
-        end else if (hit && mh_ref_det_ncc(pyd, pd, py, ncc)) begin
+        end else if (hit && trained && mh_ref_det_ncc(pyd, pd, py, ncc)) begin
           hang = hangover;
           dt = 1'b1;
         end else if (hang > 0) begin

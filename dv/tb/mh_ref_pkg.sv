@@ -102,7 +102,7 @@ package mh_ref_pkg;
     cfg.eps = 32'h0000_2000;
     cfg.far_floor = 32'h0000_2000;
     cfg.dtd_geigel = 32'h00C8_4000;
-    cfg.dtd_ncc = 32'h0096_C000;
+    cfg.dtd_ncc = 32'h0696_C000;
     cfg.epc_detect = 32'h0190_0600;
     cfg.epc_boost = 32'h0640_8000;
     cfg.diverge = 32'h0320_FA00;

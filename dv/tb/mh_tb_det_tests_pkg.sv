@@ -383,17 +383,22 @@ package mh_tb_det_tests_pkg;
         single_dt = watch.double_talk(c, talk_start[c] - samples_of(c, 100.0), talk_start[c]) +
             watch.double_talk(c, talk_end[c] + samples_of(c, 100.0), watch.count(c));
         note($sformatf(
-             "channel %0d: %0d double-talk samples of %0d with near speech, %0d in single talk; ERLE %.1f dB before, %.1f dB in the last 100 ms",
+             "channel %0d: %0d double-talk samples of %0d with near speech, %0d in single talk; ERLE %.1f dB before, %.1f dB from 30 ms after the end",
              c, watch.double_talk(c, talk_start[c], talk_end[c]), talk_end[c] - talk_start[c],
-             single_dt, watch.erle_over(c, window_start - 10, window_start - 1), last_erle(c, 10)));
-        note($sformatf("channel %0d ERLE per 10 ms after the double talk, dB:%s; %0d double-talk samples, %0d EPC, %0d divergences", c,
-                       erle_trace(c, after_window[c], 10), watch.double_talk(c, talk_end[c], watch.count(c)),
-                       watch.events(c, talk_end[c], watch.count(c), 1'b0), watch.events(c, talk_end[c], watch.count(c), 1'b1)));
+             single_dt, watch.erle_over(c, window_start - 10, window_start - 1),
+             watch.erle_over(c, after_window[c] + 3, watch.windows(c) - 1)));
+        note($sformatf(
+             "channel %0d ERLE per 10 ms after the double talk, dB:%s; %0d double-talk samples, %0d EPC, %0d divergences",
+             c, erle_trace(c, after_window[c], 10),
+             watch.double_talk(c, talk_end[c], watch.count(c)),
+             watch.events(c, talk_end[c], watch.count(c), 1'b0),
+             watch.events(c, talk_end[c], watch.count(c), 1'b1)));
         check(single_dt <= (watch.count(c) - talk_end[c]) / 100, $sformatf(
               "channel %0d: %0d double-talk samples in far-end single talk", c, single_dt));
-        check(last_erle(c, 10) >= ProtectedErle, $sformatf(
-              "channel %0d: ERLE %.1f dB after the double talk, the filter was not protected", c,
-              last_erle(c, 10)));
+        // The first windows still hold near-end speech in flight and the hangover
+        check(watch.erle_over(c, after_window[c] + 3, watch.windows(c) - 1) >= ProtectedErle,
+              $sformatf("channel %0d: ERLE %.1f dB after the double talk, the filter was not protected",
+                        c, watch.erle_over(c, after_window[c] + 3, watch.windows(c) - 1)));
       end
       for (int c = 0; c < 2; c++) begin
         check(watch.double_talk(c, talk_start[c], talk_end[c]) > (talk_end[c] - talk_start[c]) / 5,
@@ -817,13 +822,7 @@ package mh_tb_det_tests_pkg;
       plant_channel(1, FarWhite, 12.0, 2.0, -100.0);
       plant_channel(2, FarWhite, 6.0, 1.5, -100.0);
       start(0);
-
-      // At ERL 6 dB on 32 taps the echo alone passes the Geigel test, and an echo estimate
-      // without power confirms it, so the channels converge with the test switched off
-      write_check(`MH_REG_DTD_GEIGEL, 32'h0000_FFFF);
-      run_frames(converge, "converging with the Geigel test off");
-      write_check(`MH_REG_DTD_GEIGEL, 32'h00C8_4000);
-      run_frames(80, "converged, Geigel test on");
+      run_frames(converge, "converging");
       check_quiet("converged");
       frame_end(2);
       read(`MH_REG_EPC_COUNT, epc_before);

@@ -456,7 +456,7 @@ package mh_tb_pkg;
 
       // Detector, NLP and tone configuration
       define_sh(`MH_REG_DTD_GEIGEL, 32'hFFFF_FFFF, 32'h00C8_4000);
-      define_sh(`MH_REG_DTD_NCC, 32'h00FF_FFFF, 32'h0096_C000);
+      define_sh(`MH_REG_DTD_NCC, 32'hFFFF_FFFF, 32'h0696_C000);
       define_sh(`MH_REG_EPC_DETECT, 32'hFFFF_FFFF, 32'h0190_0600);
       define_sh(`MH_REG_EPC_BOOST, 32'hFFFF_FFFF, 32'h0640_8000);
       define_sh(`MH_REG_DIVERGE, 32'hFFFF_FFFF, 32'h0320_FA00);
