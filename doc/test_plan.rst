@@ -216,6 +216,12 @@ Tests
        passes, ``CH_L1`` and ``CH_ERLE`` unchanged, no double talk, EPC or
        divergence, Sout = Sin once the echo has left, and 20 dB ERLE as soon
        as the far end returns
+   * - ``dtd_sin_gap``
+     - mid
+     - Sin beats stop for 300 ms on converged channels while Rin goes on:
+       every sample missing, every pass after one held, no clear, EPC or
+       divergence, and ERLE back above 20 dB in the second 10 ms after Sin
+       returns
    * - ``tone_detect``
      - mid
      - 2100 Hz answer tone at -12 dBm0 on Rin (narrowband) and Sin (wideband),
@@ -361,4 +367,6 @@ and each becomes a test when its unit is built.
    * - An echo-path jump during double talk
      - No tap is written while frozen, and the filter reconverges after the
        double talk ends
+   * - A phase reversal while comfort noise plays
+     - The canceller is disabled and Sout crossfades to Sin
 
