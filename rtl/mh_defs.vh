@@ -45,7 +45,6 @@
 `define MH_NLP_WORD_W 64
 `define MH_NLP_WORD_IDX_W 4
 `define MH_NLP_STEP_W 5
-`define MH_NLP_STAT_W 2
 
 // Register addresses
 `define MH_REG_ID 12'h000

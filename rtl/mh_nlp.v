@@ -58,7 +58,7 @@ module mh_nlp #(
     output wire [  `MH_SAMPLE_W-1:0] sout_wr_data,
     output wire                      nlp_stat_valid,
     output wire [      `MH_CH_W-1:0] nlp_stat_channel,
-    output wire [`MH_NLP_STAT_W-1:0] nlp_stat_state
+    output wire [`MH_NLP_STATE_W-1:0] nlp_stat_state
 );
 
   localparam integer Channels = `MH_MAX_CHANNELS;
