@@ -144,7 +144,8 @@ class Dtd:
         if not missing:
             theta, hangover = reg['geigel'] & 0xFFFF, reg['geigel'] >> 16
             t2, smooth, track = reg['ncc'] & 0xFFFF, (reg['ncc'] >> 16) & 15, (reg['ncc'] >> 20) & 15
-            trained = self.peak >= ((reg['ncc'] >> 24) & 0xFF) * 256
+            trained = (self.peak >= ((reg['ncc'] >> 24) & 0xFF) * 256 and mode != 1
+                       and mode != 3)
             drop, hold = reg['detect'] & 0xFFFF, reg['detect'] >> 16
             limit, dtime = s16(reg['diverge']), reg['diverge'] >> 16
             self.Pd = leak(self.Pd, d * d, smooth)

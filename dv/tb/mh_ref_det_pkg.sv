@@ -7,6 +7,7 @@ package mh_ref_det_pkg;
   localparam int Count8Max = 255;
   localparam int ModeAdaptCode = 0;
   localparam int ModeClearCode = 1;
+  localparam int ModeHoldZeroCode = 3;
   localparam int LogScale = 49321;
   localparam int NccShiftLow = -64;
   localparam int NccShiftHigh = 18;
@@ -279,7 +280,7 @@ package mh_ref_det_pkg;
         // Geigel test confirmed by NCC
         magnitude = (d < 0) ? int'(-int'(d)) : int'(d);
         hit = (longint'(magnitude) << 15) >= longint'(theta) * longint'(max_abs);
-        trained = peak >= trained_level;
+        trained = peak >= trained_level && mode != ModeClearCode && mode != ModeHoldZeroCode;
         if (!far_active) begin
           hang = 0;
           dt = 1'b0;
