@@ -1127,8 +1127,8 @@ The processor handles each record in this order::
     res  = (v*e + (65536 - v)*d + 2^15) >>> 16
     Sout = (w*res + (65536 - w)*cn + 2^15) >>> 16
 
-``ps - bg`` is a signed difference and ``>>>`` floors it, so the background
-moves toward ``ps`` by at least one unit while they differ. A FADE, ATTACK or
+``ps - bg`` is a signed difference and ``>>>`` floors it, so a background above
+``ps`` falls by at least one unit per qualifying sample. A FADE, ATTACK or
 RELEASE of zero is taken as 65536, which switches in one sample. The excitation
 is rounded rather than floored, because a mean offset in x would be amplified
 by the DC gain of a low-pass fit. ERL + ERLE is a
@@ -1153,9 +1153,10 @@ a register or a tone turning the processor off opens the gate, and ``w`` rises
 by RELEASE per sample. ``v`` is the weight of e(n) against d(n). When a pass is
 disabled (``CH_BYPASS`` or a tone reversal), ``v`` falls by FADE per sample, so
 Sout crossfades from the residual to Sin, and it rises again by FADE when the
-canceller comes back. A tone reversal while comfort noise plays therefore
-crossfades Sout from comfort noise to Sin, because the processor is also
-switched off.
+canceller comes back. An answer tone that starts while comfort noise plays
+switches the processor off once it is detected, so Sout crossfades from comfort
+noise to the residual, and its first valid phase reversal then disables the
+canceller, so Sout crossfades to Sin.
 
 Background level
 ~~~~~~~~~~~~~~~~
