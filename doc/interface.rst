@@ -547,6 +547,9 @@ activity that ``mh_norm`` computes for the same sample:
 A record uses the configuration that is active when it is taken. A record whose
 Rin or Sin was missing changes nothing in the detector, so the flags, the
 statistics and the raised-step count of the previous sample stay as they were.
+A missing record of a fresh channel reports the statistics of the initial
+context, so ``CH_ERLE`` reads zero after a restart until the first record that
+is not missing.
 
 Powers are smoothed by a leaky integrator with shift S (0 to 15)::
 
