@@ -57,14 +57,15 @@ First review
        is neither disabled nor frozen. Precedence is disable, freeze, clear,
        adapt.
      - ``clear_while_frozen``, and the tap-write invariant checker in every
-       top-level run. The tone-disable half is not built yet.
+       top-level run. ``dtd_echo_jump`` for the echo-path jump during double
+       talk and ``tone_release`` for a commanded clear during a tone disable.
    * - R6
      - Background level measured while residual echo is present reads about
        14 dB high, so comfort noise is too loud.
      - Serious
      - Background and autocorrelations are taken only in near-end silence with
        the far end inactive for a whole tail.
-     - Not built yet (nonlinear processor)
+     - ``cng_level``
    * - R7
      - The frame budget omitted the tail of the last record, strobe
        registering and pass parity.
@@ -81,9 +82,10 @@ First review
      - With a silent far end the correlation test never confirms double talk
        and ERLE tracking reports an echo-path change.
      - Minor
-     - Adaptation freezes while the far end is inactive. The detector rules
-       follow with the detector.
-     - ``clipped_near_silent_far``. The detector part is not built yet.
+     - Adaptation freezes while the far end is inactive, the double-talk flag
+       is clear and every tracker holds, and the correlation test confirms an
+       echo estimate with no power.
+     - ``clipped_near_silent_far``, ``dtd_clipped_silent_far``
    * - R10
      - At an ERL of 20 dB the conventional ERLE is capped near 30 dB by the
        near-end noise.
@@ -128,23 +130,96 @@ Second review
      - Lag products count only when both samples qualify. A minimum count of
        qualifying samples and a reflection-coefficient guard keep the previous
        fit.
-     - Not built yet (nonlinear processor). Rule in the specification.
+     - ``nlp`` (blocks below MIN_QUALIFY), ``refit`` (guard trips at every
+       order), ``cng_tone_background``
    * - S3
      - A gap in Sin drives the ERLE estimate negative and the divergence clear
        erases a converged filter.
      - Serious
      - Every tracker holds on a sample with a missing input.
-     - Not built yet (double-talk detector). Rule in the specification.
+     - ``dtd_sin_gap``
    * - S4
      - A phase reversal in the middle of a Goertzel block cancels that block,
        so no reversal is ever seen.
      - Serious
      - A single weak block inside a tone is bridged by comparing the blocks on
        either side.
-     - Not built yet (tone disabler). Rule in the specification.
+     - ``tone_detect`` (every reversal in the middle of a block)
    * - S5
      - Clearing a live counter after reading its snapshot loses the events in
        between, or counts them twice.
      - Minor
      - Counters are free-running and have no clear.
      - ``port_errors``, ``random_traffic``
+
+Third review
+------------
+
+The nonlinear processor, the tail order and the detector rules were reviewed
+against the requirements and the extended plan before the units were
+integrated. The last two rows were found while the detector was integrated at
+the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A floored excitation has a mean of -0.5, which a low-pass fit amplifies
+       by its DC gain. At a background of 52 squared units with a pole at 0.95
+       the comfort noise reads 2.7 dB high.
+     - Serious
+     - The excitation is rounded.
+     - ``cng_level`` (coloured background), ``cng_check``
+   * - T2
+     - Before the first refit of a channel whose far end talks first, the gate
+       closes onto a filter with zero gain and Sout is digital silence.
+     - Serious
+     - The gate closes only once a refit has set the level.
+     - ``nlp``, ``cng_refit_timing``
+   * - T3
+     - At two channels of eight taps the engine can go idle before the
+       processor has written the context of its last record, so a restart at
+       the next strobe meets unfinished work.
+     - Serious
+     - ``nlp_busy`` covers every record from ``rec_taken`` to its last context
+       write, and any refit it starts.
+     - ``nlp``, ``make formal`` (idle cover with ``nlp_busy``)
+   * - T4
+     - A background that falls to silence, or a block rejected by the guard,
+       keeps the old comfort-noise level.
+     - Minor
+     - A block with enough qualifying samples always sets the level, with a
+       flat filter when R[0] is zero or a step is rejected.
+     - ``nlp``, ``refit``
+   * - T5
+     - A zero FADE or RELEASE never finishes its switch, so a bypass never
+       reaches Sin.
+     - Minor
+     - A zero step is taken as a whole step.
+     - ``nlp`` (random ramp steps, zero ATTACK included)
+   * - T6
+     - A unit that writes no flags for a missing record may omit its done
+       pulse, which stalls the channel's next pass and the frame.
+     - Minor
+     - Every tail unit pulses done and stat once for every record.
+     - Bound checkers of ``mh_dtd``, ``mh_tone`` and ``mh_nlp`` in every run
+   * - T7
+     - After a clear, the echo estimate is zero, so the correlation test
+       confirms every Geigel hit. At an ERL of 6 to 8 dB the echo alone hits,
+       and a 32-tap channel reached 0.6 dB ERLE after 150 ms.
+     - Serious
+     - A hit is confirmed only once the channel's ERLE has reached TRAINED.
+     - ``dtd_double_talk``, ``erle``, ``basic``
+   * - T8
+     - A clear requested while a channel is held leaves it clear-pending with
+       zero coefficients, so hits confirm and the clear waits for the
+       hangover after the hold ends.
+     - Minor
+     - No hit is confirmed on a pass with zero coefficients.
+     - ``clear_while_frozen``
