@@ -7,9 +7,9 @@ import os
 import re
 import sys
 
-UNITS = ["mh_frame", "mh_mem", "mh_filt", "mh_norm", "mh_regs"]
+UNITS = ["mh_frame", "mh_mem", "mh_filt", "mh_norm", "mh_dtd", "mh_tone", "mh_nlp", "mh_regs"]
 TOP = "mh_lec"
-MACRO = "fakeram7_2048x39"
+MACROS = ("fakeram7_2048x39", "fakeram_256x64")
 
 
 class ReportError(Exception):
@@ -61,8 +61,8 @@ def parse_stat(path):
                 in_submodules = True
             elif in_submodules and fields[1] == "-":
                 current["children"][fields[-1]] = count
-            elif fields[-1] == MACRO:
-                current["macros"] = count
+            elif fields[-1] in MACROS:
+                current["macros"] += count
 
     if TOP not in modules:
         raise ReportError(f"{path}: no section for {TOP}")

@@ -4,7 +4,7 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_2_yosys.v 1_synth.sdc
 
 set corner WC
-set units {u_frame u_mem u_filt u_norm u_regs}
+set units {u_frame u_mem u_filt u_norm u_dtd u_tone u_nlp u_regs}
 set groups [concat $units ports top]
 set report_file $::env(REPORTS_DIR)/synth_unit_timing.rpt
 close [open $report_file w]
@@ -63,7 +63,7 @@ foreach path_end $path_ends {
 # Repeat for paths launched by flops and macros, which leaves out the port
 # budgets and shows the logic depth inside the units.
 puts "timing: finding the worst path from a flop or macro to every endpoint"
-set macros [get_cells -hierarchical -filter "ref_name == fakeram7_2048x39"]
+set macros [get_cells -hierarchical -filter "ref_name =~ fakeram*"]
 set launch_pins [concat [all_registers -clock_pins] \
   [get_pins -of_objects $macros -filter "direction == input && name == clk"]]
 set internal_ends [find_timing_paths -path_delay max -corner $corner -from $launch_pins \
