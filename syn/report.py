@@ -66,7 +66,10 @@ def parse_stat(path):
 
     if TOP not in modules:
         raise ReportError(f"{path}: no section for {TOP}")
+    # Yosys leaves out the cell line of a module whose cells are all in submodules
     for name, module in modules.items():
+        if module["cells"] is None and module["children"]:
+            module["cells"] = 0
         if module["cells"] is None:
             raise ReportError(f"{path}: no cell count for {name}")
     if total is None:

@@ -79,8 +79,16 @@ packages and runs `make lint elab test mutants`. The test plan is in
 | `make test` on 8 cores | 10 minutes | not timed end to end; `slot_2000` alone needs about 14 minutes of CPU (0.43 s a frame) | `make test` |
 | `.ci/run` on 2 cores (`taskset -c 0,1`, `JOBS=2`) | 60 minutes | not timed | `.ci/run` |
 | Mutants killed | every row | 17 of 19 killed, 2 waived with reasons | `make mutants` |
-| Cells and RAM macros, full size | | 162,831 cells, 32 fakeram7_2048x39 | `make synth` |
-| Worst setup slack at the slow corner, before placement | 0 ps or more | +302 ps (a port path), +1,101 ps between registers | `make synth` |
+| Cells and RAM macros, full size | | 249,024 cells, 32 fakeram7_2048x39 and 4 fakeram_256x64 | `make synth` |
+| Worst setup slack at the slow corner, before placement | 0 ps or more | +86 ps from rst_n to s_apb_prdata, of which 546 ps is the unbuffered rst_n net (fanout 331), and +1,052 ps from a register or macro | `make synth` |
+| mh_frame before placement: cells, macros, worst slack, worst slack from a register or macro | 0 ps or more | 50,813 cells, no macro, +693 ps, +1,820 ps | `make synth` |
+| mh_mem, the same figures | 0 ps or more | 6,151 cells, 32 macros, +630 ps, +1,839 ps | `make synth` |
+| mh_filt, the same figures | 0 ps or more | 25,420 cells, no macro, +748 ps, +1,158 ps | `make synth` |
+| mh_norm, the same figures | 0 ps or more | 37,896 cells, no macro, +567 ps, +1,255 ps | `make synth` |
+| mh_dtd, the same figures | 0 ps or more | 13,058 cells, 1 macro, +533 ps, +1,139 ps | `make synth` |
+| mh_tone, the same figures | 0 ps or more | 26,981 cells, 1 macro, +566 ps, +1,052 ps | `make synth` |
+| mh_nlp, the same figures | 0 ps or more | 29,269 cells, 2 macros, +376 ps, +1,166 ps | `make synth` |
+| mh_regs, the same figures | 0 ps or more | 59,436 cells, no macro, +549 ps, +1,560 ps | `make synth` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | proved, unbounded | `make formal` |
 | RTL line and branch coverage | 90% | 99.1% lines, 99.2% branches (4 exclusions with reasons), measured on this RTL before the last six test entries were added | `make coverage` |
 
