@@ -113,6 +113,7 @@ module mh_regs #(
   localparam [2*MapW-1:0] SampleMask = {(2 * MapW) {1'b1}} >> (2 * (MapW - NUM_CHANNELS));
   localparam integer TapsLog2 = $clog2(MAX_TAPS);
   localparam [`MH_CH_W:0] ChannelLimit = NUM_CHANNELS[`MH_CH_W:0];
+  localparam [MapW-1:0] ChannelOne = {{(MapW - 1) {1'b0}}, 1'b1};
   localparam [DataW-1:0] ConfigValue = {20'd0, TapsLog2[3:0], NUM_CHANNELS[7:0]};
 
   // Reset values
@@ -187,15 +188,21 @@ module mh_regs #(
   wire [1:0] protocol_step;
   wire [2*MapW-1:0] underrun_samples;
 
+  // Channel events
+  wire [MapW-1:0] overrun_rin_hits;
+  wire [MapW-1:0] overrun_sin_hits;
+  wire [MapW-1:0] drop_sout_hits;
+  wire [MapW-1:0] drop_rout_hits;
+
   // Per-channel registers
-  wire [MapW*StateW-1:0] snap_state_all;
-  wire [MapW*StatW-1:0] snap_power_all;
-  wire [MapW*StatW-1:0] snap_l1_all;
-  wire [MapW*ErleW-1:0] snap_erle_all;
-  wire [MapW*ToneW-1:0] snap_tone_all;
-  wire [MapW*CountW-1:0] underrun_count_all;
-  wire [MapW*CountW-1:0] overrun_count_all;
-  wire [MapW*CountW-1:0] drop_count_all;
+  wire [StateW-1:0] snap_state_all[0:MapW-1];
+  wire [StatW-1:0] snap_power_all[0:MapW-1];
+  wire [StatW-1:0] snap_l1_all[0:MapW-1];
+  wire [ErleW-1:0] snap_erle_all[0:MapW-1];
+  wire [ToneW-1:0] snap_tone_all[0:MapW-1];
+  wire [CountW-1:0] underrun_count_all[0:MapW-1];
+  wire [CountW-1:0] overrun_count_all[0:MapW-1];
+  wire [CountW-1:0] drop_count_all[0:MapW-1];
   wire [MapW-1:0] underrun_flags;
   wire [MapW-1:0] overrun_flags;
   wire [MapW-1:0] drop_flags;
@@ -446,6 +453,12 @@ module mh_regs #(
   assign overrun_flags_write = write_done && addr_byte == `MH_REG_OVERRUN_FLAGS;
   assign drop_flags_write = write_done && addr_byte == `MH_REG_DROP_FLAGS;
 
+  // Decode event channels
+  assign overrun_rin_hits = overrun_rin_valid ? ChannelOne << overrun_rin_channel : {MapW{1'b0}};
+  assign overrun_sin_hits = overrun_sin_valid ? ChannelOne << overrun_sin_channel : {MapW{1'b0}};
+  assign drop_sout_hits = drop_sout_valid ? ChannelOne << drop_sout_channel : {MapW{1'b0}};
+  assign drop_rout_hits = drop_rout_valid ? ChannelOne << drop_rout_channel : {MapW{1'b0}};
+
   // Instantiate channel registers
   genvar channel;
   generate
@@ -464,14 +477,8 @@ module mh_regs #(
         assign tone_write = tone_stat_valid && tone_stat_channel == channel;
         assign nlp_write = nlp_stat_valid && nlp_stat_channel == channel;
         assign underrun_events = underrun_valid ? underrun_map[2*channel+:2] : 2'b00;
-        assign overrun_events = {
-          overrun_sin_valid && overrun_sin_channel == channel,
-          overrun_rin_valid && overrun_rin_channel == channel
-        };
-        assign drop_events = {
-          drop_rout_valid && drop_rout_channel == channel,
-          drop_sout_valid && drop_sout_channel == channel
-        };
+        assign overrun_events = {overrun_sin_hits[channel], overrun_rin_hits[channel]};
+        assign drop_events = {drop_rout_hits[channel], drop_sout_hits[channel]};
 
         mh_regs_chan u_chan (
             .clk(clk),
@@ -493,27 +500,27 @@ module mh_regs #(
             .underrun_flag_clear(underrun_flags_write && s_apb_pwdata[channel]),
             .overrun_flag_clear(overrun_flags_write && s_apb_pwdata[channel]),
             .drop_flag_clear(drop_flags_write && s_apb_pwdata[channel]),
-            .snap_state(snap_state_all[channel*StateW+:StateW]),
-            .snap_power(snap_power_all[channel*StatW+:StatW]),
-            .snap_l1(snap_l1_all[channel*StatW+:StatW]),
-            .snap_erle(snap_erle_all[channel*ErleW+:ErleW]),
-            .snap_tone(snap_tone_all[channel*ToneW+:ToneW]),
-            .underrun_count(underrun_count_all[channel*CountW+:CountW]),
-            .overrun_count(overrun_count_all[channel*CountW+:CountW]),
-            .drop_count(drop_count_all[channel*CountW+:CountW]),
+            .snap_state(snap_state_all[channel]),
+            .snap_power(snap_power_all[channel]),
+            .snap_l1(snap_l1_all[channel]),
+            .snap_erle(snap_erle_all[channel]),
+            .snap_tone(snap_tone_all[channel]),
+            .underrun_count(underrun_count_all[channel]),
+            .overrun_count(overrun_count_all[channel]),
+            .drop_count(drop_count_all[channel]),
             .underrun_flag(underrun_flags[channel]),
             .overrun_flag(overrun_flags[channel]),
             .drop_flag(drop_flags[channel])
         );
       end else begin : g_unused
-        assign snap_state_all[channel*StateW+:StateW] = {StateW{1'b0}};
-        assign snap_power_all[channel*StatW+:StatW] = {StatW{1'b0}};
-        assign snap_l1_all[channel*StatW+:StatW] = {StatW{1'b0}};
-        assign snap_erle_all[channel*ErleW+:ErleW] = {ErleW{1'b0}};
-        assign snap_tone_all[channel*ToneW+:ToneW] = {ToneW{1'b0}};
-        assign underrun_count_all[channel*CountW+:CountW] = {CountW{1'b0}};
-        assign overrun_count_all[channel*CountW+:CountW] = {CountW{1'b0}};
-        assign drop_count_all[channel*CountW+:CountW] = {CountW{1'b0}};
+        assign snap_state_all[channel] = {StateW{1'b0}};
+        assign snap_power_all[channel] = {StatW{1'b0}};
+        assign snap_l1_all[channel] = {StatW{1'b0}};
+        assign snap_erle_all[channel] = {ErleW{1'b0}};
+        assign snap_tone_all[channel] = {ToneW{1'b0}};
+        assign underrun_count_all[channel] = {CountW{1'b0}};
+        assign overrun_count_all[channel] = {CountW{1'b0}};
+        assign drop_count_all[channel] = {CountW{1'b0}};
         assign underrun_flags[channel] = 1'b0;
         assign overrun_flags[channel] = 1'b0;
         assign drop_flags[channel] = 1'b0;
@@ -524,63 +531,64 @@ module mh_regs #(
   // Select read data
   //
   // Every source is a register and the select comes from addr_reg, which keeps
-  // the read path to one multiplexer between flops and prdata.
+  // the read path to one multiplexer between flops and prdata. The multiplexer
+  // is held at zero outside the access phase, so it only switches on an access.
   always @(*) begin
     read_data   = {DataW{1'b0}};
     read_mapped = 1'b1;
-    if (channel_block) begin
-      read_mapped = {1'b0, addr_channel} < ChannelLimit;
-      case (addr_offset)
-        `MH_REG_CH_STATE:
-        read_data = {{(DataW - StateW) {1'b0}}, snap_state_all[addr_channel*StateW+:StateW]};
-        `MH_REG_CH_POWER: read_data = snap_power_all[addr_channel*StatW+:StatW];
-        `MH_REG_CH_L1: read_data = snap_l1_all[addr_channel*StatW+:StatW];
-        `MH_REG_CH_ERLE: read_data = snap_erle_all[addr_channel*ErleW+:ErleW];
-        `MH_REG_CH_TONE:
-        read_data = {{(DataW - ToneW) {1'b0}}, snap_tone_all[addr_channel*ToneW+:ToneW]};
-        `MH_REG_CH_UNDERRUN_COUNT:
-        read_data = {{(DataW - CountW) {1'b0}}, underrun_count_all[addr_channel*CountW+:CountW]};
-        `MH_REG_CH_OVERRUN_COUNT:
-        read_data = {{(DataW - CountW) {1'b0}}, overrun_count_all[addr_channel*CountW+:CountW]};
-        `MH_REG_CH_DROP_COUNT:
-        read_data = {{(DataW - CountW) {1'b0}}, drop_count_all[addr_channel*CountW+:CountW]};
-        default: read_data = {DataW{1'b0}};
-      endcase
-    end else begin
-      case (addr_byte)
-        `MH_REG_ID: read_data = `MH_ID_VALUE;
-        `MH_REG_CONFIG: read_data = ConfigValue;
-        `MH_REG_STATUS: read_data = {30'd0, engine_busy, pending_reg};
-        `MH_REG_IRQ_STATUS: read_data = {{(DataW - `MH_IRQ_W) {1'b0}}, irq_status_reg};
-        `MH_REG_IRQ_ENABLE: read_data = {{(DataW - `MH_IRQ_W) {1'b0}}, irq_enable_reg};
-        `MH_REG_FRAME_COUNT: read_data = frame_count_reg;
-        `MH_REG_FRAME_LOAD: read_data = {16'd0, frame_load_reg};
-        `MH_REG_STROBE_ERR_COUNT: read_data = strobe_err_count_reg;
-        `MH_REG_PROTOCOL_COUNT: read_data = protocol_count_reg;
-        `MH_REG_LATE_SOUT_COUNT: read_data = late_sout_count_reg;
-        `MH_REG_LATE_ROUT_COUNT: read_data = late_rout_count_reg;
-        `MH_REG_EPC_COUNT: read_data = epc_count_reg;
-        `MH_REG_DIVERGE_COUNT: read_data = diverge_count_reg;
-        `MH_REG_UNDERRUN_FLAGS: read_data = underrun_flags;
-        `MH_REG_OVERRUN_FLAGS: read_data = overrun_flags;
-        `MH_REG_DROP_FLAGS: read_data = drop_flags;
-        `MH_REG_CH_ENABLE: read_data = enable_shadow_reg;
-        `MH_REG_CH_WIDEBAND: read_data = wideband_shadow_reg;
-        `MH_REG_CH_FREEZE: read_data = freeze_shadow_reg;
-        `MH_REG_CH_BYPASS: read_data = bypass_shadow_reg;
-        `MH_REG_CH_NLP_ENABLE: read_data = nlp_enable_shadow_reg;
-        `MH_REG_CH_TONE_ENABLE: read_data = tone_enable_shadow_reg;
-        `MH_REG_CH_CLEAR: read_data = clear_request_reg;
-        `MH_REG_MU: read_data = {16'd0, mu_shadow_reg};
-        `MH_REG_ALPHA: read_data = {16'd0, ka_shadow_reg};
-        `MH_REG_DELTA: read_data = delta_shadow_reg;
-        `MH_REG_EPS: read_data = eps_shadow_reg;
-        `MH_REG_FAR_FLOOR: read_data = far_floor_shadow_reg;
-        default: begin
-          read_data   = tail_read_data;
-          read_mapped = tail_hit;
-        end
-      endcase
+    if (access) begin
+      if (channel_block) begin
+        read_mapped = {1'b0, addr_channel} < ChannelLimit;
+        case (addr_offset)
+          `MH_REG_CH_STATE: read_data = {{(DataW - StateW) {1'b0}}, snap_state_all[addr_channel]};
+          `MH_REG_CH_POWER: read_data = snap_power_all[addr_channel];
+          `MH_REG_CH_L1: read_data = snap_l1_all[addr_channel];
+          `MH_REG_CH_ERLE: read_data = snap_erle_all[addr_channel];
+          `MH_REG_CH_TONE: read_data = {{(DataW - ToneW) {1'b0}}, snap_tone_all[addr_channel]};
+          `MH_REG_CH_UNDERRUN_COUNT:
+          read_data = {{(DataW - CountW) {1'b0}}, underrun_count_all[addr_channel]};
+          `MH_REG_CH_OVERRUN_COUNT:
+          read_data = {{(DataW - CountW) {1'b0}}, overrun_count_all[addr_channel]};
+          `MH_REG_CH_DROP_COUNT:
+          read_data = {{(DataW - CountW) {1'b0}}, drop_count_all[addr_channel]};
+          default: read_data = {DataW{1'b0}};
+        endcase
+      end else begin
+        case (addr_byte)
+          `MH_REG_ID: read_data = `MH_ID_VALUE;
+          `MH_REG_CONFIG: read_data = ConfigValue;
+          `MH_REG_STATUS: read_data = {30'd0, engine_busy, pending_reg};
+          `MH_REG_IRQ_STATUS: read_data = {{(DataW - `MH_IRQ_W) {1'b0}}, irq_status_reg};
+          `MH_REG_IRQ_ENABLE: read_data = {{(DataW - `MH_IRQ_W) {1'b0}}, irq_enable_reg};
+          `MH_REG_FRAME_COUNT: read_data = frame_count_reg;
+          `MH_REG_FRAME_LOAD: read_data = {16'd0, frame_load_reg};
+          `MH_REG_STROBE_ERR_COUNT: read_data = strobe_err_count_reg;
+          `MH_REG_PROTOCOL_COUNT: read_data = protocol_count_reg;
+          `MH_REG_LATE_SOUT_COUNT: read_data = late_sout_count_reg;
+          `MH_REG_LATE_ROUT_COUNT: read_data = late_rout_count_reg;
+          `MH_REG_EPC_COUNT: read_data = epc_count_reg;
+          `MH_REG_DIVERGE_COUNT: read_data = diverge_count_reg;
+          `MH_REG_UNDERRUN_FLAGS: read_data = underrun_flags;
+          `MH_REG_OVERRUN_FLAGS: read_data = overrun_flags;
+          `MH_REG_DROP_FLAGS: read_data = drop_flags;
+          `MH_REG_CH_ENABLE: read_data = enable_shadow_reg;
+          `MH_REG_CH_WIDEBAND: read_data = wideband_shadow_reg;
+          `MH_REG_CH_FREEZE: read_data = freeze_shadow_reg;
+          `MH_REG_CH_BYPASS: read_data = bypass_shadow_reg;
+          `MH_REG_CH_NLP_ENABLE: read_data = nlp_enable_shadow_reg;
+          `MH_REG_CH_TONE_ENABLE: read_data = tone_enable_shadow_reg;
+          `MH_REG_CH_CLEAR: read_data = clear_request_reg;
+          `MH_REG_MU: read_data = {16'd0, mu_shadow_reg};
+          `MH_REG_ALPHA: read_data = {16'd0, ka_shadow_reg};
+          `MH_REG_DELTA: read_data = delta_shadow_reg;
+          `MH_REG_EPS: read_data = eps_shadow_reg;
+          `MH_REG_FAR_FLOOR: read_data = far_floor_shadow_reg;
+          default: begin
+            read_data   = tail_read_data;
+            read_mapped = tail_hit;
+          end
+        endcase
+      end
     end
   end
 

@@ -59,9 +59,12 @@ module mh_regs_chan (
   reg overrun_flag_reg;
   reg drop_flag_reg;
 
-  wire [1:0] underrun_step;
-  wire [1:0] overrun_step;
-  wire [1:0] drop_step;
+  wire underrun_hit;
+  wire overrun_hit;
+  wire drop_hit;
+  wire [`MH_COUNT_W-1:0] underrun_step;
+  wire [`MH_COUNT_W-1:0] overrun_step;
+  wire [`MH_COUNT_W-1:0] drop_step;
 
   // Live statistics
   always @(posedge clk) begin
@@ -121,19 +124,37 @@ module mh_regs_chan (
   end
 
   // Count both event sources
-  assign underrun_step = {1'b0, underrun_events[0]} + {1'b0, underrun_events[1]};
-  assign overrun_step  = {1'b0, overrun_events[0]} + {1'b0, overrun_events[1]};
-  assign drop_step     = {1'b0, drop_events[0]} + {1'b0, drop_events[1]};
+  //
+  // A counter loads only in a cycle with an event on its channel. Both sources
+  // can hit the same channel in one cycle, and the step is then two.
+  assign underrun_hit = |underrun_events;
+  assign overrun_hit = |overrun_events;
+  assign drop_hit = |drop_events;
+  assign underrun_step = {{(`MH_COUNT_W - 2) {1'b0}}, &underrun_events, ^underrun_events};
+  assign overrun_step = {{(`MH_COUNT_W - 2) {1'b0}}, &overrun_events, ^overrun_events};
+  assign drop_step = {{(`MH_COUNT_W - 2) {1'b0}}, &drop_events, ^drop_events};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       underrun_count_reg <= {`MH_COUNT_W{1'b0}};
+    end else if (underrun_hit) begin
+      underrun_count_reg <= underrun_count_reg + underrun_step;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       overrun_count_reg <= {`MH_COUNT_W{1'b0}};
+    end else if (overrun_hit) begin
+      overrun_count_reg <= overrun_count_reg + overrun_step;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       drop_count_reg <= {`MH_COUNT_W{1'b0}};
-    end else begin
-      underrun_count_reg <= underrun_count_reg + {{(`MH_COUNT_W - 2) {1'b0}}, underrun_step};
-      overrun_count_reg <= overrun_count_reg + {{(`MH_COUNT_W - 2) {1'b0}}, overrun_step};
-      drop_count_reg <= drop_count_reg + {{(`MH_COUNT_W - 2) {1'b0}}, drop_step};
+    end else if (drop_hit) begin
+      drop_count_reg <= drop_count_reg + drop_step;
     end
   end
 
@@ -141,12 +162,30 @@ module mh_regs_chan (
   always @(posedge clk) begin
     if (!rst_n) begin
       underrun_flag_reg <= 1'b0;
+    end else if (underrun_hit) begin
+      underrun_flag_reg <= 1'b1;
+    end else if (underrun_flag_clear) begin
+      underrun_flag_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       overrun_flag_reg <= 1'b0;
+    end else if (overrun_hit) begin
+      overrun_flag_reg <= 1'b1;
+    end else if (overrun_flag_clear) begin
+      overrun_flag_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       drop_flag_reg <= 1'b0;
-    end else begin
-      underrun_flag_reg <= (underrun_flag_reg & ~underrun_flag_clear) | (|underrun_events);
-      overrun_flag_reg <= (overrun_flag_reg & ~overrun_flag_clear) | (|overrun_events);
-      drop_flag_reg <= (drop_flag_reg & ~drop_flag_clear) | (|drop_events);
+    end else if (drop_hit) begin
+      drop_flag_reg <= 1'b1;
+    end else if (drop_flag_clear) begin
+      drop_flag_reg <= 1'b0;
     end
   end
 
