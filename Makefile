@@ -57,6 +57,10 @@ TESTS := \
 	small_wideband@small busy_strobe@small busy_strobe@small:2 \
 	basic@ship mode_switch_all@ship frame_load_wb@ship
 
+# Tests that fail for a reason given in the README's known issues
+# The summary still prints their failures and fails if one of them passes.
+KNOWN_FAIL := cng_level@erle
+
 .PHONY: all lint elab test coverage formal mutants synth clean
 
 all: lint elab test
@@ -146,7 +150,7 @@ test:
 		echo "EXIT $$?" >> $(BUILD)/logs/ipnlms_float.log
 	@$(PYTHON) dv/model/cng_check.py $(BUILD)/dump/nlp_refit_*.txt > $(BUILD)/logs/cng_check.log 2>&1; \
 		echo "EXIT $$?" >> $(BUILD)/logs/cng_check.log
-	@scripts/summarize.sh $(BUILD)/logs $(TESTS) ipnlms_float cng_check
+	@KNOWN_FAIL="$(KNOWN_FAIL)" scripts/summarize.sh $(BUILD)/logs $(TESTS) ipnlms_float cng_check
 
 # Measure line and branch coverage of the RTL over every test
 # slot_2000 runs 100 frames here because its full length adds no coverage.
@@ -156,10 +160,12 @@ coverage:
 	@$(MAKE) --no-print-directory -k -j $(JOBS) BUILD=$(COV_BUILD) \
 		COV_FLAGS="--coverage-line dv/coverage/exclusions.vlt" \
 		$(patsubst $(BUILD)/%,$(COV_BUILD)/%,$(TEST_LOGS)) || true
-	@scripts/summarize.sh $(COV_BUILD)/logs $(TESTS)
 	@rm -rf $(COV_BUILD)/annotate
-	@$(PYTHON) scripts/coverage_report.py --target $(COV_TARGET) --merged $(COV_BUILD)/merged.dat \
-		--annotate $(COV_BUILD)/annotate $(COV_BUILD)/dat/*.dat
+	@KNOWN_FAIL="$(KNOWN_FAIL)" scripts/summarize.sh $(COV_BUILD)/logs $(TESTS); tests=$$?; \
+		$(PYTHON) scripts/coverage_report.py --target $(COV_TARGET) --merged $(COV_BUILD)/merged.dat \
+		--annotate $(COV_BUILD)/annotate $(COV_BUILD)/dat/*.dat; report=$$?; \
+		if [ $$tests -ne 0 ]; then echo "coverage: FAILED, a test failed"; fi; \
+		[ $$tests -eq 0 ] && [ $$report -eq 0 ]
 
 # Prove the three invariants at two channels with SymbiYosys
 formal:

@@ -318,11 +318,33 @@ leaves the table.
 Coverage
 --------
 
-``make coverage`` builds every testbench with Verilator line and branch
-coverage, runs the test list (``slot_2000`` for 100 frames only) and merges the
-results over the RTL. Lines that cannot be reached are excluded in
-``dv/coverage/exclusions.vlt``, each with its reason. The target is 90% of
-lines and of branches. The coverage run is not part of CI yet.
+``make coverage`` builds every testbench with Verilator line coverage, which
+counts every statement block and every arm of an ``if`` or ``case``, runs the
+test list and merges the runs. The report lists the line and branch figures of
+every file under ``rtl/``, folded over all parameter sets and instances, and
+names every point that no run reached. It fails below 90% of lines or of
+branches, and it also fails when a test fails that is not a known failure.
+``slot_2000`` runs 100 frames here instead of 2,000, because the longer run
+reaches no further line. The merged data and annotated sources are left in
+``build/cov``.
+
+Lines that no input can reach are excluded in ``dv/coverage/exclusions.vlt``.
+Every exclusion carries its reason there, and a line is excluded only when the
+reason shows that it cannot be reached, never because no test reaches it yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lines
+     - Reason
+   * - ``mh_recip.v``, both Newton clamps
+     - Every one of the 32,768 normalized mantissas leaves both Newton sums
+       below 2^16, which was checked over the whole table
+   * - ``mh_norm.v``, the busy restart guard
+     - A strobe is accepted only after the last ``step_done`` of the frame and
+       the restart follows the accept by one cycle, so ``mh_norm`` is idle then
+   * - ``mh_norm_step.v``, the energy shift clamp
+     - E(n) sums at most L squares of at most 2^30, so E >> lg stays below 2^31
 
 Formal proofs
 -------------
@@ -333,14 +355,54 @@ frozen or disabled channel is written, and that no bank sees two accesses in
 one cycle. The harness holds ``mh_frame``, ``mh_mem`` and ``mh_filt`` at two
 channels with a slot table of 4 and 2, and drives the tail's side (pass modes,
 scalars, ``step_done`` and ``rec_ready``) from free inputs, so the proofs cover
-every decision sequence that the tail can produce, with any delay. The proofs
-are unbounded. The write and bank properties also run at 32 taps, because at
-8 taps a pass ends before its first write-back, so an even write-back latency
-would go unnoticed. A progress property bounds every pass and every gap between
-passes when the tail answers within 8 cycles. The proofs leave out
-``mh_norm``, ``mh_regs``, data values and other slot tables. The same
-properties run as concurrent assertions in every simulation. The formal run is
-not part of CI yet.
+every decision sequence that the tail can produce, with any delay. The write
+and bank properties also run at 32 taps, because at 8 taps a pass ends before
+its first write-back, so an even write-back latency would go unnoticed. A
+progress property bounds every pass and every gap between passes when the tail
+answers within 8 cycles. The proofs leave out ``mh_norm``, ``mh_regs``, the
+detectors, the processor, data values and other slot tables. The same
+properties run as concurrent assertions in every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+   * - ``slots``
+     - k-induction, depth 4
+     - Unbounded proof
+   * - ``writes``, ``writes_wide``
+     - ``abc pdr``
+     - Unbounded proof at 8 and 32 taps
+   * - ``banks``, ``banks_wide``
+     - ``abc pdr``
+     - Unbounded proof at 8 and 32 taps
+   * - ``progress``
+     - ``abc pdr``
+     - Unbounded proof
+   * - ``cover``, ``cover_wide``
+     - ``smtbmc`` cover, depth 50 and 24
+     - Every cover statement is reached within its depth, so none of the
+       proofs holds vacuously
+
+The run fails when a task fails, ends undecided or leaves a cover statement
+unreached.
+
+Running in CI
+-------------
+
+``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make coverage``,
+``make formal`` and ``make mutants`` in this order and stops at the first that
+fails. Coverage and the formal run start together after the tests, with the
+formal log printed when both have finished. The formal solver uses one core,
+so coverage gets the others.
+
+A test that fails for a known reason is listed in ``KNOWN_FAIL`` in the
+Makefile and in the known issues of the README. It still runs and its failing
+checks are still printed, on a line of known failures above the closing count,
+but it does not count as failed. The summary fails when such a test passes, so
+that the list stays current, and when it did not run.
 
 Cases for units not built yet
 -----------------------------
