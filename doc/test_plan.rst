@@ -212,10 +212,11 @@ Tests
        pass, ``DIVERGE_COUNT`` and ``IRQ_STATUS.DIVERGE``, reconvergence
    * - ``dtd_clipped_silent_far``
      - mid
-     - Full-scale clipped Sin under far-end silence at ERL 6 to 12 dB: held
-       passes, ``CH_L1`` and ``CH_ERLE`` unchanged, no double talk, EPC or
-       divergence, Sout = Sin once the echo has left, and 20 dB ERLE as soon
-       as the far end returns
+     - Full-scale clipped Sin under far-end silence at ERL 6 to 12 dB, on
+       channels cleared once the echo has reached Sin and trained to 20 dB
+       ERLE before the clipping: held passes, ``CH_L1`` and ``CH_ERLE``
+       unchanged, no double talk, EPC or divergence, Sout = Sin once the echo
+       has left, and 20 dB ERLE as soon as the far end returns
    * - ``dtd_sin_gap``
      - mid
      - Sin beats stop for 300 ms on converged channels while Rin goes on:

@@ -780,6 +780,7 @@ package mh_tb_det_tests_pkg;
 
   // Full-scale clipped Sin under far-end silence writes nothing and declares nothing
   class mh_tb_test_dtd_clipped_silent_far extends mh_tb_det_test;
+    localparam int Settle = 80;
     int converge;
     int silent;
 
@@ -822,14 +823,23 @@ package mh_tb_det_tests_pkg;
       plant_channel(1, FarWhite, 12.0, 2.0, -100.0);
       plant_channel(2, FarWhite, 6.0, 1.5, -100.0);
       start(0);
-      run_frames(converge, "converging");
+
+      // Clear the channels again once the echo has reached Sin. The restart clear tracks
+      // ERLE on the noise ahead of the pure delay and marks the channels trained at once,
+      // after which the echo at ERL 6 dB keeps channel 2 in confirmed double talk.
+      run_frames(Settle, "echo reaching Sin");
+      write(`MH_REG_CH_CLEAR, 32'h07);
+      run_frames(converge - Settle, "converging");
       check_quiet("converged");
       frame_end(2);
       read(`MH_REG_EPC_COUNT, epc_before);
       read(`MH_REG_DIVERGE_COUNT, diverge_before);
 
       for (int c = 0; c < 3; c++) begin
-        note($sformatf("channel %0d converged: ERLE %.1f dB", c, last_erle(c, 10)));
+        note($sformatf("channel %0d converged: ERLE %.1f dB over 100 ms, %.1f dB over the last 30 ms",
+                       c, last_erle(c, 10), last_erle(c, 3)));
+        check(last_erle(c, 3) >= Reconverged, $sformatf(
+              "channel %0d was not trained before the clipping", c));
         plant = plant_of(c);
         if (plant == null) return;
         plant.set_far_kind(FarSilence);
