@@ -331,6 +331,8 @@ reaches no further line. The merged data and annotated sources are left in
 Lines that no input can reach are excluded in ``dv/coverage/exclusions.vlt``.
 Every exclusion carries its reason there, and a line is excluded only when the
 reason shows that it cannot be reached, never because no test reaches it yet.
+The exclusions name source lines, so a change above an excluded line must move
+its exclusion too.
 
 .. list-table::
    :header-rows: 1
@@ -340,11 +342,13 @@ reason shows that it cannot be reached, never because no test reaches it yet.
    * - ``mh_recip.v``, both Newton clamps
      - Every one of the 32,768 normalized mantissas leaves both Newton sums
        below 2^16, which was checked over the whole table
-   * - ``mh_norm.v``, the busy restart guard
+   * - ``mh_norm.v``, the restart guard of a record in progress
      - A strobe is accepted only after the last ``step_done`` of the frame and
-       the restart follows the accept by one cycle, so ``mh_norm`` is idle then
-   * - ``mh_norm_step.v``, the energy shift clamp
+       the restart follows the accept by one cycle, so the step unit of
+       ``mh_norm`` is idle then
+   * - ``mh_norm_step.v``, the power clamp
      - E(n) sums at most L squares of at most 2^30, so E >> lg stays below 2^31
+       and the clamp at 2^32 cannot fire
 
 Formal proofs
 -------------

@@ -58,12 +58,13 @@ OpenROAD flow with its ASAP7 platform in `$FLOW_HOME`.
 | `make lint` | Verilator `-Wall` and slang on the simulation and ASAP7 builds |
 | `make elab` | Yosys elaboration with latch, loop and driver checks |
 | `make mutants` | The mutant table, each mutant against its test |
-| `make coverage` | Line and branch coverage of the RTL over the test list (not in CI) |
-| `make formal` | SymbiYosys proofs of the slot, tap-write and bank invariants (not in CI) |
+| `make coverage` | Line and branch coverage of the RTL over the test list |
+| `make formal` | SymbiYosys proofs of the slot, tap-write and bank invariants |
 | `make synth` | Full-size synthesis and slow-corner timing on ASAP7 (not in CI) |
 
 `make test` is the test command. CI runs `.ci/run`, which installs the Python
-packages and runs `make lint elab test mutants`. The test plan is in
+packages and runs `make lint elab test`, then `make coverage` and `make formal`
+side by side, then `make mutants`. The test plan is in
 [doc/test_plan.rst](doc/test_plan.rst) and the design review in
 [doc/design_review.rst](doc/design_review.rst).
 
