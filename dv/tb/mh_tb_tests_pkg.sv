@@ -2027,16 +2027,90 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  // Detector, tone and processor results of the model over a run
+  class mh_tb_tail_tally extends mh_tb_observer;
+    mh_tb_frame frame;
+    bit [31:0] talkers;
+    longint talk_samples;
+    longint talk_frames;
+    longint talk_frame_last;
+    longint talker_frames;
+    longint talker_frame_last;
+    longint nlp_disables;
+    longint canceller_disables;
+    longint gate_samples;
+    longint noise_samples;
+    bit tone_off_last[MaxChannels];
+    bit reversal_last[MaxChannels];
+
+    function new(mh_tb_frame frame, bit [31:0] talkers);
+      this.frame = frame;
+      this.talkers = talkers;
+      talk_samples = 0;
+      talk_frames = 0;
+      talk_frame_last = -1;
+      talker_frames = 0;
+      talker_frame_last = -1;
+      nlp_disables = 0;
+      canceller_disables = 0;
+      gate_samples = 0;
+      noise_samples = 0;
+      for (int c = 0; c < MaxChannels; c++) begin
+        tone_off_last[c] = 1'b0;
+        reversal_last[c] = 1'b0;
+      end
+    endfunction
+
+    virtual function void processed(int channel, int subframe, mh_ref_result_t result);
+      bit reversal;
+      if (result.dt) begin
+        talk_samples++;
+        if (frame.frames_accepted != talk_frame_last) talk_frames++;
+        talk_frame_last = frame.frames_accepted;
+        if (talkers[channel] && frame.frames_accepted != talker_frame_last) talker_frames++;
+        if (talkers[channel]) talker_frame_last = frame.frames_accepted;
+      end
+
+      // Count rising edges, since a tone holds its flags for many samples
+      reversal = result.reversal && result.tone_off;
+      if (result.tone_off && !tone_off_last[channel]) nlp_disables++;
+      if (reversal && !reversal_last[channel]) canceller_disables++;
+      tone_off_last[channel] = result.tone_off;
+      reversal_last[channel] = reversal;
+
+      if (result.nlp.gate && result.nlp.fit) gate_samples++;
+      if (result.nlp.w == 0 && result.nlp.fit) noise_samples++;
+    endfunction
+  endclass
+
   // Slot stability over 2,000 frames of mixed traffic
   class mh_tb_test_slot_2000 extends mh_tb_test;
     localparam int EdgeBefore = 0;
     localparam int EdgeAt = 1;
     localparam int EdgeAfter = 2;
+    localparam int TalkFarFrame = 600;
+    localparam int TalkNearFrame = 700;
+    localparam real NearDbfs = -10.0;
+    localparam real ToneDbfs = -12.0;
+    localparam real ReversalMs = 100.0;
+    localparam bit [31:0] ToneTiming = 32'h000C_0803;
 
     bit [31:0] enable;
     bit [31:0] wideband;
     bit [31:0] freeze;
     bit [31:0] bypass;
+    bit [31:0] nlp_enable;
+    bit [31:0] tone_enable;
+    bit [31:0] voice;
+    bit [31:0] voice_wideband;
+    bit [31:0] voice_nlp;
+    bit [31:0] voice_tone;
+    int talk_channels[$];
+    int tone_channels[$];
+    int tone_paths[$];
+    int tone_frames[$];
+    int noise_channels[$];
+    mh_tb_tail_tally tally;
     mh_tb_apb_op placed[$];
     longint edge_reads[3];
     longint edge_writes[3];
@@ -2050,6 +2124,21 @@ package mh_tb_tests_pkg;
         edge_writes[i] = 0;
       end
       long_stalls = 0;
+
+      // Voice channels keep their enable and mode for the whole run
+      talk_channels = '{3, 11, 19};
+      tone_channels = '{5, 13, 21};
+      tone_paths = '{ToneRin, ToneRin, ToneSin};
+      tone_frames = '{760, 300, 500};
+      noise_channels = '{1, 9, 17, 25, 29};
+      voice_wideband = 32'h0200_2A00;
+      voice = 0;
+      voice_tone = 0;
+      foreach (talk_channels[i]) voice[talk_channels[i]] = 1'b1;
+      foreach (tone_channels[i]) voice_tone[tone_channels[i]] = 1'b1;
+      foreach (noise_channels[i]) voice[noise_channels[i]] = 1'b1;
+      voice = voice | voice_tone;
+      voice_nlp = voice;
     endfunction
 
     virtual function void configure();
@@ -2067,15 +2156,57 @@ package mh_tb_tests_pkg;
       bit [11:0] word;
       word = addr & 12'hFFC;
       return word == `MH_REG_CH_ENABLE || word == `MH_REG_CH_WIDEBAND ||
-          word == `MH_REG_CH_FREEZE || word == `MH_REG_CH_BYPASS || word == `MH_REG_CH_CLEAR;
+          word == `MH_REG_CH_FREEZE || word == `MH_REG_CH_BYPASS || word == `MH_REG_CH_CLEAR ||
+          word == `MH_REG_CH_NLP_ENABLE || word == `MH_REG_CH_TONE_ENABLE;
+    endfunction
+
+    function bit tail_register(bit [11:0] addr);
+      bit [11:0] word;
+      word = addr & 12'hFFC;
+      return env.regs.sh_mask.exists(word) && word >= `MH_REG_DTD_GEIGEL &&
+          word <= `MH_REG_TONE_SINE;
+    endfunction
+
+    // Detector, processor and tone settings under which the voice channels still work. The
+    // tone registers that tune the filters keep their reset values.
+    function bit [31:0] tail_value(bit [11:0] addr);
+      case (addr & 12'hFFC)
+        `MH_REG_DTD_GEIGEL: return {16'(rng.range(100, 400)), 16'(rng.range('h3000, 'h5000))};
+        `MH_REG_DTD_NCC: begin
+          return {8'(rng.range(3, 6)), 4'(rng.range(7, 10)), 4'(rng.range(5, 8)),
+                  16'(rng.range('hA000, 'hE000))};
+        end
+        `MH_REG_EPC_DETECT: return {16'(rng.range(200, 800)), 16'(rng.range('h0400, 'h0A00))};
+        `MH_REG_EPC_BOOST: return {16'(rng.range(400, 3200)), 16'(rng.range('h4000, 'hC000))};
+        `MH_REG_DIVERGE: return {16'(rng.range(400, 1600)), 16'(-rng.range('h0400, 'h0800))};
+        `MH_REG_NLP_GATE: return {16'(rng.range('h0100, 'h0800)), 16'(rng.range('h0A00, 'h1200))};
+        `MH_REG_NLP_RAMP: return {16'(rng.range('h0400, 'h1000)), 16'(rng.range('h0100, 'h0400))};
+        `MH_REG_NLP_BACKGROUND: return {16'(rng.range(16, 64)), 8'h00, 8'(rng.range(4, 10))};
+        `MH_REG_NLP_CNG: return {16'h0000, 16'(rng.next())};
+        `MH_REG_TONE_LEVEL: return {16'(rng.range('h3000, 'h5000)), 16'(rng.range('h1800, 'h2400))};
+        `MH_REG_TONE_TIMING: begin
+          return {8'h00, 8'(rng.range(12, 13)), 8'(rng.range(7, 8)), 8'(rng.range(2, 4))};
+        end
+        `MH_REG_TONE_RELEASE: return 32'(rng.range(15, 40));
+        default: return env.regs.sh_reset[addr&12'hFFC];
+      endcase
+    endfunction
+
+    function bit [11:0] tail_addr();
+      bit [11:0] words[$];
+      words = '{`MH_REG_DTD_GEIGEL, `MH_REG_DTD_NCC, `MH_REG_EPC_DETECT, `MH_REG_EPC_BOOST,
+                `MH_REG_DIVERGE, `MH_REG_NLP_GATE, `MH_REG_NLP_RAMP, `MH_REG_NLP_BACKGROUND,
+                `MH_REG_NLP_CNG, `MH_REG_TONE_LEVEL, `MH_REG_TONE_TIMING, `MH_REG_TONE_RELEASE,
+                `MH_REG_TONE_COEF};
+      return words[rng.below(words.size())];
     endfunction
 
     // One channel's enable, mode, freeze, bypass or clear, a W1C or another register
     function void config_write(output bit [11:0] addr, output bit [31:0] data);
       int channel;
-      channel = int'(rng.below(env.num_channels));
+      do channel = int'(rng.below(env.num_channels)); while (voice[channel]);
       case (rng.below(
-          10
+          12
       ))
         0: begin
           enable[channel] = rng.chance(850);
@@ -2120,8 +2251,27 @@ package mh_tb_tests_pkg;
           data = rng.next();
           count("W1C");
         end
+        6: begin
+          if (rng.chance(500)) begin
+            nlp_enable = (rng.next() & ~voice | voice_nlp) & channel_mask();
+            addr = `MH_REG_CH_NLP_ENABLE;
+            data = nlp_enable;
+            count("nlp_enable");
+          end else begin
+            tone_enable = (rng.next() & rng.next() & ~voice | voice_tone) & channel_mask();
+            addr = `MH_REG_CH_TONE_ENABLE;
+            data = tone_enable;
+            count("tone_enable");
+          end
+        end
+        7: begin
+          addr = tail_addr();
+          data = tail_value(addr);
+          count("detector");
+        end
         default: begin
           do random_write(addr, data); while (bitmap_register(addr));
+          if (tail_register(addr)) data = tail_value(addr);
           count("other");
         end
       endcase
@@ -2190,10 +2340,71 @@ package mh_tb_tests_pkg;
       placed.delete();
     endtask
 
+    // Far-end spurts that start with a pause long enough for a first comfort-noise fit
+    function void noise_plant(int channel, real erl_db);
+      mh_plant_channel plant;
+      use_plant(channel, FarSpurts, -15.0, erl_db, 2.0 + real'(channel % 5), voice_wideband[channel],
+                45.0);
+      plant = plant_of(channel);
+      if (plant == null) return;
+      plant.spurt_min_s = 0.05;
+      plant.spurt_max_s = 0.08;
+      plant.pause_min_s = 0.05;
+      plant.pause_max_s = 0.1;
+      plant.far_on = 1'b0;
+      plant.far_left = $rtoi(0.09 * plant.fs);
+    endfunction
+
+    function void voice_plants();
+      foreach (noise_channels[i]) noise_plant(noise_channels[i], 20.0);
+      foreach (talk_channels[i]) begin
+        use_plant(talk_channels[i], FarWhite, -15.0, 8.0, 4.0, voice_wideband[talk_channels[i]],
+                  45.0);
+      end
+      noise_plant(tone_channels[0], 12.0);
+      for (int i = 1; i < tone_channels.size(); i++) begin
+        use_plant(tone_channels[i], FarWhite, -15.0, 10.0, 3.0, voice_wideband[tone_channels[i]],
+                  45.0);
+      end
+    endfunction
+
+    // Far-end speech after training, near-end speech over it, and the answer tones
+    function void voice_events(int f);
+      mh_plant_channel plant;
+      int channel;
+      foreach (talk_channels[i]) begin
+        channel = talk_channels[i];
+        plant = plant_of(channel);
+        if (plant == null) return;
+        if (f == TalkFarFrame) begin
+          plant.set_far_kind(FarSpeech);
+          plant.far_talker.start_now();
+        end
+        if (f == TalkNearFrame) begin
+          plant.channel_cfg.near_kind = NearSpeech;
+          plant.near_talker = new(32'(seed) * 17 + 32'(channel), 4, plant.fs,
+                                  dbfs_to_rms(NearDbfs));
+          plant.near_talker.start_now();
+        end
+      end
+      foreach (tone_channels[i]) begin
+        if (f != tone_frames[i]) continue;
+        channel = tone_channels[i];
+        plant = plant_of(channel);
+        if (plant == null) return;
+        if (tone_paths[i] == ToneSin) plant.set_far_kind(FarSilence);
+        plant.start_tone(tone_paths[i], AnswerHz, ToneDbfs, ReversalMs, 0.0);
+        note($sformatf("answer tone with reversals every %.0f ms on %s of channel %0d",
+                       ReversalMs, (tone_paths[i] == ToneSin) ? "Sin" : "Rin", channel));
+      end
+    endfunction
+
     virtual task run();
       longint target;
       longint t0;
       int stream;
+      int first_tone;
+      bit [31:0] talkers;
       string summary;
 
       if (!require_sizes(ShippedChannels, ShippedTaps, ShippedFirst, ShippedPitch)) return;
@@ -2205,7 +2416,28 @@ package mh_tb_tests_pkg;
       for (int c = 0; c < env.num_channels; c += 8) begin
         use_plant(c, FarWhite, -15.0, 10.0, 5.0, 1'b0, 45.0);
       end
+
+      // Voice channels with double talk, answer tones and comfort noise
+      first_tone = tone_frames[0];
+      foreach (tone_frames[i]) if (tone_frames[i] < first_tone) first_tone = tone_frames[i];
+      enable = enable | voice;
+      wideband = wideband & ~voice | voice_wideband;
+      freeze = freeze & ~voice;
+      bypass = bypass & ~voice;
+      nlp_enable = (rng.next() & ~voice | voice_nlp) & channel_mask();
+      tone_enable = (rng.next() & rng.next() & ~voice | voice_tone) & channel_mask();
+      voice_plants();
+      talkers = 0;
+      foreach (talk_channels[i]) talkers[talk_channels[i]] = 1'b1;
+      tally = new(env.frame, talkers);
+      env.frame.observer = tally;
+      note($sformatf(
+           "voice channels %s: double talk from frame %0d, answer tones from frame %0d, comfort noise after a 90 ms pause",
+           mh_tb_hex(voice), TalkNearFrame, first_tone));
       set_channels(enable, wideband, freeze, bypass);
+      write_check(`MH_REG_CH_NLP_ENABLE, nlp_enable);
+      write_check(`MH_REG_CH_TONE_ENABLE, tone_enable);
+      write_check(`MH_REG_TONE_TIMING, ToneTiming);
       write(`MH_REG_IRQ_ENABLE, rng.next());
 
       // Port faults and beats at the strobe edge
@@ -2221,6 +2453,7 @@ package mh_tb_tests_pkg;
 
       for (int f = 1; f <= frames; f++) begin
         t0 = env.next_t0();
+        voice_events(f);
 
         // Long stall now and then, sometimes across a strobe
         if (rng.chance(20)) begin
@@ -2235,10 +2468,14 @@ package mh_tb_tests_pkg;
         if (env.now < t0 + 1) wait_until(t0 + 1);
         if (f % 100 == 0) begin
           note($sformatf(
-               "frame %0d of %0d, slot variation so far %0d cycles",
+               "frame %0d of %0d, slot variation so far %0d cycles, %0d frames with double talk, %0d and %0d tone disables, %0d gated samples",
                f,
                frames,
-               env.frame.slot_variation()
+               env.frame.slot_variation(),
+               tally.talk_frames,
+               tally.nlp_disables,
+               tally.canceller_disables,
+               tally.gate_samples
                ));
         end
         if (f % 250 == 0) check_quiet($sformatf("frame %0d", f));
@@ -2265,6 +2502,16 @@ package mh_tb_tests_pkg;
       summary = "";
       foreach (toggles[what]) summary = {summary, $sformatf(" %s %0d", what, toggles[what])};
       note($sformatf("register writes by kind:%s; %0d long stalls", summary, long_stalls));
+      note($sformatf(
+           "model results: %0d frames with double talk (%0d on the near-talker channels, %0d samples), tone disables of the NLP %0d and of the canceller %0d, %0d samples with the gate closed and a fit in use, %0d of them with the residual faded out",
+           tally.talk_frames,
+           tally.talker_frames,
+           tally.talk_samples,
+           tally.nlp_disables,
+           tally.canceller_disables,
+           tally.gate_samples,
+           tally.noise_samples
+           ));
       note($sformatf(
            "maximum slot variation over %0d frames: %0d cycles", frames, env.frame.slot_variation()
            ));
