@@ -171,8 +171,16 @@ Tests
      - ship
      - Slot variation over 2,000 frames of mixed traffic: missing and duplicate
        beats on both streams, unexpected entries, beats in T0-1 and T0, enable,
-       mode, freeze, bypass and clear of random channels, random reads and
-       writes including T0-1 and T0, random and long output stalls
+       mode, freeze, bypass, clear, ``CH_NLP_ENABLE`` and ``CH_TONE_ENABLE`` of
+       random channels, random reads and writes including T0-1 and T0, writes
+       of the detector, NLP and tone registers within working ranges, random
+       and long output stalls. Eleven channels keep their mode and carry near-end
+       speech over far-end speech (three), an answer tone reversing every 100 ms
+       with the reversal window of ``TONE_TIMING`` near 8 to 12 blocks (three),
+       or far-end spurts after a 90 ms pause under ``CH_NLP_ENABLE`` (five).
+       The summary gives the frames with double talk, the tone disables of the
+       NLP and of the canceller, and the samples with the gate closed and a fit
+       in use, all from the model
    * - ``erle``
      - erle
      - ERLE after 1 s against the 30 dB target, and sample dumps for the
