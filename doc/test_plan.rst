@@ -194,7 +194,10 @@ Tests
        channel: every pass after a double-talk sample is held, every run lasts
        at least the hangover, ``CH_L1`` holds across held passes, no double
        talk in single talk or on a channel without a near talker, and ERLE at
-       least 10 dB once the double talk ends
+       least 10 dB once the double talk ends. A further channel without a near
+       talker follows a talking channel in record order and has an ERL of
+       6 dB, so its echo alone trips the Geigel test and its NCC decisions are
+       held to the model. It is exempt from the single-talk limit
    * - ``dtd_echo_jump``
      - mid
      - Echo-path jump during confirmed double talk: no coefficient written while
@@ -240,6 +243,12 @@ Tests
        timing, ``CH_TONE_ENABLE`` cleared under a reversal releases at its
        strobe, and a ``CH_CLEAR`` during the disable stays pending, writes no
        tap and is performed by the first active pass after the release
+   * - ``tone_threshold``
+     - mid
+     - 2100 Hz tone on Rin at -33 dBm0, the level threshold, on eight
+       narrowband channels that enter their 10 ms blocks at eight consecutive
+       phases: ``CH_TONE.ANSWER`` read during the tone and after it as the
+       model decides, no REVERSAL, and release within 400 ms of the tone end
    * - ``nlp``
      - nlp, nlpwide
      - Every Sout write, its ``nlp_stat`` value and timing against the processor

@@ -272,7 +272,8 @@ package mh_tb_det_tests_pkg;
 
   // Near-end speech over far-end speech freezes adaptation for the hangover
   class mh_tb_test_dtd_double_talk extends mh_tb_det_test;
-    localparam int Control = 2;
+    localparam int Loud = 2;
+    localparam int Control = 3;
     int converge;
     int single;
     int talk;
@@ -300,9 +301,9 @@ package mh_tb_det_tests_pkg;
       int held_reads;
       int held_moved;
       int dt_reads;
-      int talk_start[3];
-      int talk_end[3];
-      int after_window[3];
+      int talk_start[4];
+      int talk_end[4];
+      int after_window[4];
       int single_dt;
       int window_start;
       mh_plant_channel plant;
@@ -310,24 +311,27 @@ package mh_tb_det_tests_pkg;
       if (!require_sizes(8, 64, 32, 64)) return;
       wait_reset_done();
 
-      // Channel 0 narrowband and 1 wideband get a near talker, channel 2 never does
-      enable = 32'h07;
+      // Channel 0 narrowband and 1 wideband get a near talker, channels 2 and 3 never do
+      // Channel 2 is placed right after a talking channel, and its 6 dB echo reaches the
+      // Geigel threshold often, so its NCC decisions are exercised throughout.
+      enable = 32'h0F;
       wideband = 32'h02;
       plant_channel(0, FarWhite, 10.0, 1.0, -6.0);
       plant_channel(1, FarWhite, 12.0, 2.0, -6.0);
+      plant_channel(Loud, FarWhite, 6.0, 1.5, -100.0);
       plant_channel(Control, FarWhite, 10.0, 1.5, -100.0);
       start(0);
 
       // Converge on white noise, then change to far-end speech
       run_frames(converge, "converging on white noise");
-      for (int c = 0; c < 3; c++) begin
+      for (int c = 0; c < 4; c++) begin
         plant = plant_of(c);
         if (plant == null) return;
         plant.set_far_kind(FarSpeech);
       end
       run_frames(single, "far-end speech alone");
       check_quiet("converged");
-      for (int c = 0; c < 3; c++) begin
+      for (int c = 0; c < 4; c++) begin
         note($sformatf("channel %0d converged: ERLE %.1f dB over the last 100 ms", c,
                        last_erle(c, 10)));
         talk_start[c] = watch.count(c);
@@ -358,7 +362,7 @@ package mh_tb_det_tests_pkg;
         if (f % ProgressFrames == 0) note($sformatf("double talk, %0d ms of %0d", f / 8, talk / 8));
       end
       // Measure the protected filter on white noise again
-      for (int c = 0; c < 3; c++) begin
+      for (int c = 0; c < 4; c++) begin
         plant = plant_of(c);
         plant.set_near_kind(NearNone);
         plant.set_far_kind(FarWhite);
@@ -376,7 +380,7 @@ package mh_tb_det_tests_pkg;
       check_quiet("end");
 
       // Judge the model's decisions, which the scoreboard held the design to
-      for (int c = 0; c < 3; c++) begin
+      for (int c = 0; c < 4; c++) begin
         check_hangover(c, 1, watch.count(c), "double talk");
         check(watch.held_changes(c, 1, watch.count(c)) == 0, $sformatf(
               "channel %0d: a held pass changed the coefficients", c));
@@ -393,8 +397,11 @@ package mh_tb_det_tests_pkg;
              watch.double_talk(c, talk_end[c], watch.count(c)),
              watch.events(c, talk_end[c], watch.count(c), 1'b0),
              watch.events(c, talk_end[c], watch.count(c), 1'b1)));
-        check(single_dt <= (watch.count(c) - talk_end[c]) / 100, $sformatf(
-              "channel %0d: %0d double-talk samples in far-end single talk", c, single_dt));
+        // Skip the loud-echo channel, whose echo alone trips the Geigel test
+        if (c != Loud) begin
+          check(single_dt <= (watch.count(c) - talk_end[c]) / 100, $sformatf(
+                "channel %0d: %0d double-talk samples in far-end single talk", c, single_dt));
+        end
         // The first windows still hold near-end speech in flight and the hangover
         check(watch.erle_over(c, after_window[c] + 3, watch.windows(c) - 1) >= ProtectedErle,
               $sformatf("channel %0d: ERLE %.1f dB after the double talk, the filter was not protected",
@@ -1338,6 +1345,91 @@ package mh_tb_det_tests_pkg;
     endtask
   endclass
 
+  // Answer tone on Rin at exactly the level threshold, entering its blocks at eight phases
+  class mh_tb_test_tone_threshold extends mh_tb_tone_test;
+    localparam real ThresholdDbfs = AnswerLevelDbfs - 21.0;
+    localparam real ToneMs = 300.0;
+    localparam int AnswerBit = 0;
+
+    function new();
+      super.new("tone_threshold");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = 100 + 8 + frames_of(ToneMs + 400.0);
+      period_for(8);
+      set_watchdog(frames);
+    endfunction
+
+    // Compare CH_TONE.ANSWER of every channel with the model
+    task read_answers();
+      bit [31:0] value;
+      bit expected;
+      for (int c = 0; c < 8; c++) begin
+        read(channel_reg(c, `MH_REG_CH_TONE), value);
+        expected = watch.samples[c][watch.count(c)-1].answer;
+        check(value[AnswerBit] == expected, $sformatf(
+              "channel %0d: CH_TONE.ANSWER reads %0d, the model has %0d", c, value[AnswerBit],
+              expected));
+      end
+    endtask
+
+    virtual task run();
+      mh_plant_channel plant;
+      int answered;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+      enable = 0;
+      wideband = 0;
+      for (int c = 0; c < 8; c++) begin
+        tone_case(c, ToneRin, AnswerHz, ThresholdDbfs, 0.0, ToneMs, 1'b0, 1'b0);
+        plant_channel(c, FarWhite, 10.0, 1.0, -100.0);
+      end
+      start(enable);
+      run_frames(100, "far end before the tone");
+
+      // Start one channel per frame, so each block sees the tone from its own phase
+      // The 80-sample period of 2100 Hz repeats in every block, so each channel gives the
+      // same tone statistics block after block, and a rounding error in the Goertzel
+      // recursion settles the threshold decision for the whole tone.
+      align_blocks(36);
+      for (int c = 0; c < 8; c++) begin
+        plant = plant_of(c);
+        if (plant == null) return;
+        plant.set_far_kind(FarSilence);
+        plant.start_tone(cases[c].path, cases[c].hz, cases[c].dbfs, 0.0, cases[c].duration_ms);
+        tone_start[c] = watch.count(c) + 1;
+        wait_frames(1);
+      end
+      note($sformatf("2100 Hz at %.2f dBm0 on Rin of channels 0 to 7 for %.0f ms",
+                     ThresholdDbfs + 3.14, ToneMs));
+
+      // Read ANSWER of every channel well inside the tone
+      run_frames(frames_of(ToneMs - 50.0), "tone at the threshold");
+      read_answers();
+      run_frames(frames_of(400.0), "tone ended");
+      check_quiet("end");
+      read_answers();
+
+      // Report the model's decisions, which the scoreboard held the design to
+      answered = 0;
+      for (int c = 0; c < 8; c++) begin
+        if (watch.first_set(c, tone_start[c], 1'b0) >= 0) answered++;
+        note($sformatf("channel %0d: ANSWER %s", c,
+                       (watch.first_set(c, tone_start[c], 1'b0) >= 0) ? "set" : "never set"));
+        check(watch.first_set(c, tone_start[c], 1'b1) < 0, $sformatf(
+              "channel %0d: REVERSAL without a reversal", c));
+        // Check only that the tone is released, because at this level a tone block may
+        // not count as a signal, which starts TONE_RELEASE before the tone ends.
+        check(!watch.samples[c][watch.count(c)-1].answer, $sformatf(
+              "channel %0d: ANSWER still set 400 ms after the tone", c));
+      end
+      note($sformatf("%0d of 8 channels raised ANSWER at the threshold", answered));
+    endtask
+  endclass
+
   function automatic mh_tb_test mh_tb_det_create_test(string name);
     case (name)
       "dtd_double_talk": begin
@@ -1382,6 +1474,11 @@ package mh_tb_det_tests_pkg;
       end
       "tone_release": begin
         mh_tb_test_tone_release test;
+        test = new();
+        return test;
+      end
+      "tone_threshold": begin
+        mh_tb_test_tone_threshold test;
         test = new();
         return test;
       end
