@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 # Independent implementation of the interface specification's arithmetic
 # (Reciprocal, Step scalars, Pass, History, Far-end energy, Pass modes, Tail
-# order, Double-talk detector, Tone disabler) used to produce expected values
-# for the SystemVerilog self-test.
+# order, Double-talk detector, Tone disabler, and the canceller crossfade of the
+# nonlinear processor with the processor itself off) used to produce expected
+# values for the SystemVerilog self-test.
 import math
 import sys
 
@@ -305,6 +306,7 @@ class Channel:
         self.far = 0
         self.pending = 1
         self.A, self.B, self.s = 0, 0, 63
+        self.v = None  # canceller weight, set by the first record
 
     def x_at(self, l):
         # x(n-l) from the masked history
@@ -353,7 +355,13 @@ class Channel:
             mx = max(mx, abs(xs[l]))
         y = sat((acc + (1 << 22)) >> 23, 16)
         e = sat(d - y, 16)
-        sout = d if disabled else e
+        # Canceller crossfade with the reset FADE; the processor is off, so w = 65536
+        target = 0 if disabled else 65536
+        if self.v is None:
+            self.v = target
+        fade = 0x0400
+        self.v = min(self.v + fade, target) if self.v < target else max(self.v - fade, target)
+        sout = (self.v * e + (65536 - self.v) * d + (1 << 15)) >> 16
         self.E = self.E + x * x - oldest * oldest
         self.far = 1 if (self.E >> self.lg) >= floor else 0
         self.missing = 1 if missing else 0
