@@ -1383,6 +1383,7 @@ package mh_tb_pkg;
     bit [31:0] send_enable;
     bit [31:0] send_wideband;
     bit [31:0] drop_sin;
+    bit [31:0] exact_duplicate;
     int missing_permille;
     int duplicate_permille;
     int illegal_permille;
@@ -1403,6 +1404,7 @@ package mh_tb_pkg;
       send_enable = 0;
       send_wideband = 0;
       drop_sin = 0;
+      exact_duplicate = 0;
       missing_permille = 0;
       duplicate_permille = 0;
       illegal_permille = 0;
@@ -1478,9 +1480,13 @@ package mh_tb_pkg;
             if (keep_samples) kept[c].push_back(sample);
             if (!rng.chance(missing_permille)) push(rin_beats, c, s, 16'(sample.rin));
             if (!drop_sin[c] && !rng.chance(missing_permille)) push(sin_beats, c, s, 16'(sample.sin));
+            // Repeat the sample itself on channels whose far-end pauses must stay silent
             if (rng.chance(duplicate_permille)) begin
-              if (rng.chance(500)) push(rin_beats, c, s, 16'(rng.next()));
-              else push(sin_beats, c, s, 16'(rng.next()));
+              if (rng.chance(500)) begin
+                push(rin_beats, c, s, exact_duplicate[c] ? 16'(sample.rin) : 16'(rng.next()));
+              end else begin
+                push(sin_beats, c, s, exact_duplicate[c] ? 16'(sample.sin) : 16'(rng.next()));
+              end
             end
           end
           if (!send_wideband[c] && rng.chance(unexpected_permille)) begin

@@ -2443,6 +2443,7 @@ package mh_tb_tests_pkg;
       // Port faults and beats at the strobe edge
       env.traffic.missing_permille = 3;
       env.traffic.duplicate_permille = 4;
+      env.traffic.exact_duplicate = voice;
       env.traffic.unexpected_permille = 15;
       env.traffic.illegal_permille = 40;
       env.traffic.edge_permille = 300;
