@@ -119,6 +119,9 @@ Open points in verification:
   test exercises it or its arbitration against the step computation.
 - At the shipped size every TUSER channel number is a legal channel, so
   `slot_2000` carries unexpected entries but no beat for an illegal channel.
+- The five comfort-noise channels of `slot_2000` show no sample with the gate
+  closed, so comfort noise does not yet play in that run. Its double talk and
+  both tone disables do occur. The cause is not yet found.
 - Mutant M05 is waived as equivalent by reasoning, without an eqy or mcy
   proof, and M12 is waived because it hangs the simulator at time zero.
 - Coverage, formal proofs and layout are not part of CI yet, and no layout has
