@@ -321,8 +321,10 @@ Bound checkers carry the protocol rules and the invariants in every run:
 * The job credit, the tail's one-record-at-a-time rule, the 128-cycle scalar
   budget and the 200-cycle record budget.
 
-The design keeps no per-channel context in RAM in this release, so the rule
-that no context word is read before it is written has nothing to check yet.
+* No context word of the double-talk detector, the tone disabler or the
+  nonlinear processor is read before the channel's record has written it since
+  the channel last became fresh (the bound checkers of ``mh_dtd``, ``mh_tone``
+  and ``mh_nlp``).
 
 Mutants
 -------
@@ -376,7 +378,8 @@ tap of an active channel is written exactly once per pass and no tap of a
 frozen or disabled channel is written, and that no bank sees two accesses in
 one cycle. The harness holds ``mh_frame``, ``mh_mem`` and ``mh_filt`` at two
 channels with a slot table of 4 and 2, and drives the tail's side (pass modes,
-scalars, ``step_done`` and ``rec_ready``) from free inputs, so the proofs cover
+scalars, ``step_done``, ``rec_ready``, the Sout writes and ``nlp_busy``) from
+free inputs, so the proofs cover
 every decision sequence that the tail can produce, with any delay. The write
 and bank properties also run at 32 taps, because at 8 taps a pass ends before
 its first write-back, so an even write-back latency would go unnoticed. A
@@ -426,31 +429,29 @@ checks are still printed, on a line of known failures above the closing count,
 but it does not count as failed. The summary fails when such a test passes, so
 that the list stays current, and when it did not run.
 
-Cases for units not built yet
------------------------------
+Design-review cases
+-------------------
 
-These cases come from the design review. Their rules are in the specification,
-and each becomes a test when its unit is built.
+These cases come from the design review, and each is now covered as follows.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
-     - Test to write
+     - Covered by
    * - A 10 ms block in which only the last sample qualifies for the
        comfort-noise fit, after a louder sample that did not
-     - The refit is skipped or keeps the previous filter, and the comfort
-       noise stays at the background level
+     - ``nlp`` draws blocks with few qualifying samples and MIN_QUALIFY from 0
+       up, and checks every refit against the model. This exact sequence is
+       not drawn on purpose.
    * - Sin beats stop for several hundred milliseconds while Rin goes on, on a
        converged channel
-     - No divergence is declared, no clear happens, and ERLE is back at its
-       previous level within 10 ms of Sin returning
+     - ``dtd_sin_gap``
    * - A 2100 Hz answer tone reversing phase every 450 ms, with every reversal
        in the middle of an 80-sample block
-     - Every valid reversal is found and the canceller is disabled
+     - ``tone_detect``
    * - An echo-path jump during double talk
-     - No tap is written while frozen, and the filter reconverges after the
-       double talk ends
+     - ``dtd_echo_jump``
    * - A phase reversal while comfort noise plays
-     - The canceller is disabled and Sout crossfades to Sin
+     - ``nlp_reversal``
 
