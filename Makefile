@@ -22,12 +22,20 @@ NLP_RTL := $(addprefix $(RTL_DIR)/,mh_ram_sp.v mh_nlp_path.v mh_nlp_refit.v mh_n
 NLP_TB := dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv dv/unit/mh_nlp_tb.sv
 NLP_CHECKERS := $(sort $(wildcard dv/checkers/mh_nlp*_sva.sv))
 SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-	-Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS OPT_FAST=-O2
+	-Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
 RUN_FLAGS := +verilator+rand+reset+2
 COV_FLAGS :=
 COV_VLT = $(filter %.vlt,$(COV_FLAGS))
 COV_BUILD := $(BUILD)/cov
 COV_TARGET := 90
+
+# COVERAGE=1 runs the tests on instrumented binaries in $(COV_BUILD), except
+# COVERAGE_PLAIN, whose lines and branches shorter tests reach (see the test plan)
+COVERAGE ?=
+COVERAGE_PLAIN := slot_2000@ship
+PLAIN_BUILD ?= $(BUILD)
+RUN_BUILD := $(if $(COVERAGE),$(COV_BUILD),$(BUILD))
+COV_RUN_FLAGS := --coverage-line --coverage-user dv/coverage/exclusions.vlt
 
 # Parameter sets of the top-level testbench
 CONFIG_ship :=
@@ -88,12 +96,23 @@ $(BUILD)/rtl.f: $(RTL_F)
 	@mkdir -p $(BUILD)
 	@sed 's|rtl/|$(RTL_DIR)/|' $(RTL_F) > $@
 
+# Verilate the top-level testbench into a directory with extra flags
+define verilate_top
+	@echo "build: testbench $*$(if $(2), with coverage)"
+	@mkdir -p $(1)
+	@$(VERILATOR) $(SIM_FLAGS) $(2) --top-module mh_lec_tb -f $(BUILD)/rtl.f $(TB_SRC) $(CHECKERS) \
+		$(CONFIG_$*) --Mdir $(1)/sim_$* -o sim > $(1)/sim_$*.build.log 2>&1 \
+		|| { tail -30 $(1)/sim_$*.build.log; exit 1; }
+endef
+
 $(BUILD)/sim_%/sim: $(BUILD)/rtl.f $(RTL_SRC) $(TB_SRC) $(CHECKERS) $(COV_VLT)
-	@echo "build: testbench $*"
-	@mkdir -p $(BUILD)
-	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --top-module mh_lec_tb -f $(BUILD)/rtl.f $(TB_SRC) $(CHECKERS) \
-		$(CONFIG_$*) --Mdir $(BUILD)/sim_$* -o sim > $(BUILD)/sim_$*.build.log 2>&1 \
-		|| { tail -30 $(BUILD)/sim_$*.build.log; exit 1; }
+	$(call verilate_top,$(BUILD),$(COV_FLAGS))
+
+# Plain binaries for the long runs that a coverage run leaves uninstrumented
+ifneq ($(PLAIN_BUILD),$(BUILD))
+$(PLAIN_BUILD)/sim_%/sim: $(BUILD)/rtl.f $(RTL_SRC) $(TB_SRC) $(CHECKERS)
+	$(call verilate_top,$(PLAIN_BUILD),)
+endif
 
 $(BUILD)/unit_%/sim: $(UNIT_RTL) dv/unit/mh_filt_mem_tb.sv $(UNIT_CHECKERS) $(COV_VLT)
 	@echo "build: unit testbench $*"
@@ -129,41 +148,47 @@ binary = $(if $(filter model,$(2)),$(BUILD)/model_selftest/sim,$(if $(filter uni
 test_name = $(word 1,$(subst @, ,$(1)))
 test_config = $(word 1,$(subst :, ,$(word 2,$(subst @, ,$(1)))))
 test_seed = $(or $(word 2,$(subst :, ,$(1))),1)
-coverage_args = $(if $(COV_FLAGS),+verilator+coverage+file+$(BUILD)/dat/$(subst :,_,$(1)).dat \
-	$(if $(filter slot_2000,$(call test_name,$(1))),+FRAMES=100))
+coverage_args = $(if $(COV_FLAGS),+verilator+coverage+file+$(BUILD)/dat/$(subst :,_,$(1)).dat)
 TEST_LOGS := $(foreach t,$(TESTS),$(BUILD)/logs/$(subst :,_,$(t)).log)
+RUN_LOGS := $(patsubst $(BUILD)/%,$(RUN_BUILD)/%,$(TEST_LOGS))
+COV_DATA := $(foreach t,$(filter-out $(COVERAGE_PLAIN),$(TESTS)),$(COV_BUILD)/dat/$(subst :,_,$(t)).dat)
+RUN_MAKE = $(MAKE) --no-print-directory -k -j $(JOBS) BUILD=$(1) PLAIN_BUILD=$(BUILD) \
+	COV_FLAGS="$(if $(COVERAGE),$(COV_RUN_FLAGS))"
+
+plain_run = $(and $(COV_FLAGS),$(filter $(1),$(COVERAGE_PLAIN)))
+run_binary = $(if $(call plain_run,$(1)),$(PLAIN_BUILD)/sim_$(call test_config,$(1))/sim,$(call binary,$(call test_name,$(1)),$(call test_config,$(1))))
 
 define test_rule
-$(BUILD)/logs/$(subst :,_,$(1)).log: $(call binary,$(call test_name,$(1)),$(call test_config,$(1)))
+$(BUILD)/logs/$(subst :,_,$(1)).log: $(call run_binary,$(1))
 	@mkdir -p $(BUILD)/logs $(BUILD)/dump
 	@scripts/run_test.sh $$@ $$< +TEST=$(call test_name,$(1)) +SEED=$(call test_seed,$(1)) \
 		+seed=$(call test_seed,$(1)) +verilator+seed+$(call test_seed,$(1)) $(RUN_FLAGS) \
-		+DUMPDIR=$(BUILD)/dump $(call coverage_args,$(1))
+		+DUMPDIR=$(BUILD)/dump $(if $(call plain_run,$(1)),,$(call coverage_args,$(1)))
 endef
 $(foreach t,$(TESTS),$(eval $(call test_rule,$(t))))
 
 # Run every test, the float reference on the ERLE dumps, and summarize
 test:
-	@rm -rf $(BUILD)/logs $(BUILD)/dump
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(TEST_LOGS) || true
-	@$(PYTHON) dv/model/ipnlms_float.py --summary $(BUILD)/dump/erle_*.txt > $(BUILD)/logs/ipnlms_float.log 2>&1; \
-		echo "EXIT $$?" >> $(BUILD)/logs/ipnlms_float.log
-	@$(PYTHON) dv/model/cng_check.py $(BUILD)/dump/nlp_refit_*.txt > $(BUILD)/logs/cng_check.log 2>&1; \
-		echo "EXIT $$?" >> $(BUILD)/logs/cng_check.log
-	@KNOWN_FAIL="$(KNOWN_FAIL)" scripts/summarize.sh $(BUILD)/logs $(TESTS) ipnlms_float cng_check
+	@rm -rf $(RUN_BUILD)/logs $(RUN_BUILD)/dump $(RUN_BUILD)/dat
+	@mkdir -p $(RUN_BUILD)/dat
+	@$(call RUN_MAKE,$(RUN_BUILD)) $(RUN_LOGS) || true
+	@$(PYTHON) dv/model/ipnlms_float.py --summary $(RUN_BUILD)/dump/erle_*.txt > $(RUN_BUILD)/logs/ipnlms_float.log 2>&1; \
+		echo "EXIT $$?" >> $(RUN_BUILD)/logs/ipnlms_float.log
+	@$(PYTHON) dv/model/cng_check.py $(RUN_BUILD)/dump/nlp_refit_*.txt > $(RUN_BUILD)/logs/cng_check.log 2>&1; \
+		echo "EXIT $$?" >> $(RUN_BUILD)/logs/cng_check.log
+	@KNOWN_FAIL="$(KNOWN_FAIL)" scripts/summarize.sh $(RUN_BUILD)/logs $(TESTS) ipnlms_float cng_check
 
-# Measure line and branch coverage of the RTL over every test
-# slot_2000 runs 100 frames here because its full length adds no coverage.
+# Measure line, branch and cover-point coverage over the test list
+# The runs of `make test COVERAGE=1` are reused while their binaries are current,
+# so CI simulates every test once.
+coverage: COVERAGE := 1
 coverage:
-	@rm -rf $(COV_BUILD)/logs $(COV_BUILD)/dump $(COV_BUILD)/dat
 	@mkdir -p $(COV_BUILD)/dat
-	@$(MAKE) --no-print-directory -k -j $(JOBS) BUILD=$(COV_BUILD) \
-		COV_FLAGS="--coverage-line dv/coverage/exclusions.vlt" \
-		$(patsubst $(BUILD)/%,$(COV_BUILD)/%,$(TEST_LOGS)) || true
+	@$(call RUN_MAKE,$(COV_BUILD)) $(patsubst $(BUILD)/%,$(COV_BUILD)/%,$(TEST_LOGS)) || true
 	@rm -rf $(COV_BUILD)/annotate
 	@KNOWN_FAIL="$(KNOWN_FAIL)" scripts/summarize.sh $(COV_BUILD)/logs $(TESTS); tests=$$?; \
 		$(PYTHON) scripts/coverage_report.py --target $(COV_TARGET) --merged $(COV_BUILD)/merged.dat \
-		--annotate $(COV_BUILD)/annotate $(COV_BUILD)/dat/*.dat; report=$$?; \
+		--annotate $(COV_BUILD)/annotate --cover-points dv/checkers/mh_cover_sva.sv $(COV_DATA); report=$$?; \
 		if [ $$tests -ne 0 ]; then echo "coverage: FAILED, a test failed"; fi; \
 		[ $$tests -eq 0 ] && [ $$report -eq 0 ]
 

@@ -2,6 +2,7 @@
 # RTL coverage report
 import argparse
 import collections
+import re
 import subprocess
 import sys
 
@@ -26,6 +27,24 @@ def read_points(path, prefix, suffix):
     return points
 
 
+def read_cover_hits(path, source):
+    hits = collections.Counter()
+    with open(path, encoding="utf-8", errors="replace") as data:
+        for row in data:
+            if not row.startswith("C '"):
+                continue
+            key, count = row[3:].rstrip().rsplit("' ", 1)
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+            if fields.get("t") == "user" and fields.get("f") == source:
+                hits[fields.get("o", "")] += int(count)
+    return hits
+
+
+def cover_names(source):
+    with open(source, encoding="utf-8") as text:
+        return re.findall(r"^\s*(\w+)\s*:\s*\n\s*cover property", text.read(), re.MULTILINE)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -41,6 +60,7 @@ def main():
     parser.add_argument("--suffix", default=".v")
     parser.add_argument("--merged", required=True)
     parser.add_argument("--annotate")
+    parser.add_argument("--cover-points", help="checker file whose cover properties must all be hit")
     parser.add_argument("data", nargs="+")
     args = parser.parse_args()
 
@@ -78,13 +98,33 @@ def main():
         if count == 0:
             print(f"uncovered: {name}:{line}:{column} {kind} {arm}")
 
-    # Check the target
+    # Check the cover points, folded over every parameter set
+    missed = []
+    if args.cover_points:
+        names = cover_names(args.cover_points)
+        hits = read_cover_hits(args.merged, args.cover_points)
+        for name in names:
+            print(f"cover: {name:40} {hits.get(name, 0)}")
+        missed = [name for name in names if hits.get(name, 0) == 0]
+        for name in missed:
+            print(f"cover: MISSED {name}")
+        print(f"cover: {len(names) - len(missed)} of {len(names)} cover points hit")
+        if not names:
+            print(f"coverage: FAILED, no cover points in {args.cover_points}")
+            missed = ["(none found)"]
+
+    # Check the targets
+    status = 0
     short = [kind for kind in KINDS if percent(*totals[kind]) < args.target]
     if short:
         print(f"coverage: FAILED, {' and '.join(short)} below {args.target:g}%")
-        return 1
-    print(f"coverage: passed, line and branch at or above {args.target:g}%")
-    return 0
+        status = 1
+    if missed:
+        print(f"coverage: FAILED, {len(missed)} cover points missed")
+        status = 1
+    if status == 0:
+        print(f"coverage: passed, line and branch at or above {args.target:g}% and every cover point hit")
+    return status
 
 
 if __name__ == "__main__":

@@ -33,20 +33,33 @@ if [ "${1:-}" = --one ]; then
   name=${test%@*}
   config=${test#*@}
   case $config in
+    model) target=$dir/model_selftest/sim ;;
+    unitrefit) target=$dir/unitrefit/sim ;;
     unit | unitsmall) target=$dir/unit_$config/sim ;;
+    nlp | nlpwide) target=$dir/nlpunit_$config/sim ;;
     *) target=$dir/sim_$config/sim ;;
   esac
   if ! make --no-print-directory -s BUILD="$dir" RTL_DIR="$dir/rtl" "$target" > "$dir/build.log" 2>&1; then
     echo "$id NOBUILD"
     exit 0
   fi
-  # Bound memory and time, so a mutant that hangs the simulator cannot take the machine
+  # Bound memory and time, so a mutant that hangs the simulator cannot take the machine.
+  # The testbench's cycle watchdog decides a hang. The wall-clock limit only stops a
+  # simulator that makes no progress in simulated time, and it never counts as a kill.
+  # A waived row gets a short limit because it is reported as waived either way.
+  limit=${MUTANT_TIMEOUT:-1800}
+  if grep -q "^$id " "$waivers" 2>/dev/null; then
+    limit=${MUTANT_WAIVED_TIMEOUT:-60}
+  fi
+  echo "mutant: $id running $test" >&2
+  start=$(date +%s)
   (
     ulimit -v 8000000
-    timeout 900 "$target" +TEST="$name" +SEED=1 +seed=1 +verilator+seed+1 \
+    timeout "$limit" "$target" +TEST="$name" +SEED=1 +seed=1 +verilator+seed+1 \
       +verilator+rand+reset+2 > "$dir/run.log" 2>&1
   )
   status=$?
+  echo "mutant: $id finished in $(($(date +%s) - start)) s with status $status" >&2
   if [ $status -eq 124 ] || [ $status -ge 128 ]; then
     echo "$id HANG"
   elif [ $status -ne 0 ] || ! grep -q "^TEST $name PASSED" "$dir/run.log"; then
