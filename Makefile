@@ -29,11 +29,8 @@ COV_VLT = $(filter %.vlt,$(COV_FLAGS))
 COV_BUILD := $(BUILD)/cov
 COV_TARGET := 90
 
-# COVERAGE=1 runs the tests on instrumented binaries in $(COV_BUILD), except
-# COVERAGE_PLAIN, whose lines and branches shorter tests reach (see the test plan)
+# COVERAGE=1 runs the tests on instrumented binaries in $(COV_BUILD)
 COVERAGE ?=
-COVERAGE_PLAIN := slot_2000@ship
-PLAIN_BUILD ?= $(BUILD)
 RUN_BUILD := $(if $(COVERAGE),$(COV_BUILD),$(BUILD))
 COV_RUN_FLAGS := --coverage-line --coverage-user dv/coverage/exclusions.vlt
 
@@ -96,23 +93,12 @@ $(BUILD)/rtl.f: $(RTL_F)
 	@mkdir -p $(BUILD)
 	@sed 's|rtl/|$(RTL_DIR)/|' $(RTL_F) > $@
 
-# Verilate the top-level testbench into a directory with extra flags
-define verilate_top
-	@echo "build: testbench $*$(if $(2), with coverage)"
-	@mkdir -p $(1)
-	@$(VERILATOR) $(SIM_FLAGS) $(2) --top-module mh_lec_tb -f $(BUILD)/rtl.f $(TB_SRC) $(CHECKERS) \
-		$(CONFIG_$*) --Mdir $(1)/sim_$* -o sim > $(1)/sim_$*.build.log 2>&1 \
-		|| { tail -30 $(1)/sim_$*.build.log; exit 1; }
-endef
-
 $(BUILD)/sim_%/sim: $(BUILD)/rtl.f $(RTL_SRC) $(TB_SRC) $(CHECKERS) $(COV_VLT)
-	$(call verilate_top,$(BUILD),$(COV_FLAGS))
-
-# Plain binaries for the long runs that a coverage run leaves uninstrumented
-ifneq ($(PLAIN_BUILD),$(BUILD))
-$(PLAIN_BUILD)/sim_%/sim: $(BUILD)/rtl.f $(RTL_SRC) $(TB_SRC) $(CHECKERS)
-	$(call verilate_top,$(PLAIN_BUILD),)
-endif
+	@echo "build: testbench $*$(if $(COV_FLAGS), with coverage)"
+	@mkdir -p $(BUILD)
+	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --top-module mh_lec_tb -f $(BUILD)/rtl.f $(TB_SRC) $(CHECKERS) \
+		$(CONFIG_$*) --Mdir $(BUILD)/sim_$* -o sim > $(BUILD)/sim_$*.build.log 2>&1 \
+		|| { tail -30 $(BUILD)/sim_$*.build.log; exit 1; }
 
 $(BUILD)/unit_%/sim: $(UNIT_RTL) dv/unit/mh_filt_mem_tb.sv $(UNIT_CHECKERS) $(COV_VLT)
 	@echo "build: unit testbench $*"
@@ -151,19 +137,16 @@ test_seed = $(or $(word 2,$(subst :, ,$(1))),1)
 coverage_args = $(if $(COV_FLAGS),+verilator+coverage+file+$(BUILD)/dat/$(subst :,_,$(1)).dat)
 TEST_LOGS := $(foreach t,$(TESTS),$(BUILD)/logs/$(subst :,_,$(t)).log)
 RUN_LOGS := $(patsubst $(BUILD)/%,$(RUN_BUILD)/%,$(TEST_LOGS))
-COV_DATA := $(foreach t,$(filter-out $(COVERAGE_PLAIN),$(TESTS)),$(COV_BUILD)/dat/$(subst :,_,$(t)).dat)
-RUN_MAKE = $(MAKE) --no-print-directory -k -j $(JOBS) BUILD=$(1) PLAIN_BUILD=$(BUILD) \
+COV_DATA := $(foreach t,$(TESTS),$(COV_BUILD)/dat/$(subst :,_,$(t)).dat)
+RUN_MAKE = $(MAKE) --no-print-directory -k -j $(JOBS) BUILD=$(1) \
 	COV_FLAGS="$(if $(COVERAGE),$(COV_RUN_FLAGS))"
 
-plain_run = $(and $(COV_FLAGS),$(filter $(1),$(COVERAGE_PLAIN)))
-run_binary = $(if $(call plain_run,$(1)),$(PLAIN_BUILD)/sim_$(call test_config,$(1))/sim,$(call binary,$(call test_name,$(1)),$(call test_config,$(1))))
-
 define test_rule
-$(BUILD)/logs/$(subst :,_,$(1)).log: $(call run_binary,$(1))
+$(BUILD)/logs/$(subst :,_,$(1)).log: $(call binary,$(call test_name,$(1)),$(call test_config,$(1)))
 	@mkdir -p $(BUILD)/logs $(BUILD)/dump
 	@scripts/run_test.sh $$@ $$< +TEST=$(call test_name,$(1)) +SEED=$(call test_seed,$(1)) \
 		+seed=$(call test_seed,$(1)) +verilator+seed+$(call test_seed,$(1)) $(RUN_FLAGS) \
-		+DUMPDIR=$(BUILD)/dump $(if $(call plain_run,$(1)),,$(call coverage_args,$(1)))
+		+DUMPDIR=$(BUILD)/dump $(call coverage_args,$(1))
 endef
 $(foreach t,$(TESTS),$(eval $(call test_rule,$(t))))
 

@@ -338,15 +338,27 @@ leaves the table.
 Coverage
 --------
 
-``make coverage`` builds every testbench with Verilator line coverage, which
-counts every statement block and every arm of an ``if`` or ``case``, runs the
-test list and merges the runs. The report lists the line and branch figures of
-every file under ``rtl/``, folded over all parameter sets and instances, and
-names every point that no run reached. It fails below 90% of lines or of
-branches, and it also fails when a test fails that is not a known failure.
-``slot_2000`` runs 100 frames here instead of 2,000, because the longer run
-reaches no further line. The merged data and annotated sources are left in
+``make coverage`` reports Verilator line coverage, which counts every
+statement block and every arm of an ``if`` or ``case``, and the functional
+cover points below. The line and branch figures of every file under ``rtl/``
+are folded over all parameter sets and instances, and every point that no run
+reached is named. The report fails below 90% of lines or of branches, when a
+cover point is not hit (each missed one is named), and when a test fails that
+is not a known failure. The merged data and annotated sources are left in
 ``build/cov``.
+
+Every test runs once for both its verdict and its coverage.
+``make test COVERAGE=1`` runs the test list on binaries built with
+``--coverage-line --coverage-user`` in ``build/cov`` and writes one coverage
+file per run. ``make coverage`` then reuses those runs as long as their
+binaries are current, and runs the tests itself only when they are missing or
+out of date. CI works this way, so you get the same verdicts from
+``make test`` and ``make test COVERAGE=1``.
+
+Instrumentation roughly doubles the CPU time of a run (23.5 s against 47.0 s
+for 40 frames of ``slot_2000``), but a single instrumented pass still costs less
+than a plain pass followed by a coverage pass, and ``slot_2000`` now counts at
+its full 2,000 frames.
 
 Lines that no input can reach are excluded in ``dv/coverage/exclusions.vlt``.
 Every exclusion carries its reason there, and a line is excluded only when the
@@ -369,6 +381,143 @@ its exclusion too.
    * - ``mh_norm_step.v``, the power clamp
      - E(n) sums at most L squares of at most 2^30, so E >> lg stays below 2^31
        and the clamp at 2^32 cannot fire
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in
+``dv/checkers/mh_cover_sva.sv``, bound to ``mh_lec`` in every top-level
+testbench. They read the top-level ports and the unit interface signals of the
+specification, so they follow the behaviour at those signals and not the
+internals of a unit. The two refit points are the exception. They read the
+ports of the refit engine inside ``mh_nlp`` (``u_nlp.u_refit``), because the
+specification shows no refit at a unit port, and they must follow any rename
+there. A point is hit when its property holds in at least one cycle of any
+run. The unit testbenches do not carry these points.
+
+A record's channel is taken from ``rec_channel`` at ``rec_taken``, because the
+tail holds one record at a time, and the detector and tone pulses of that
+record belong to it. A channel's processor state is ``{fit, gate}`` of its
+last ``nlp_stat_valid``, and comfort noise plays while ``gate`` is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Cover points
+     - Hit when
+   * - Required corner cases
+     - ``c_corner_all_to_wideband``, ``c_corner_all_to_narrowband``
+     - Every channel's ``cfg_wideband`` bit flips at one accepted strobe
+   * -
+     - ``c_corner_write_before_strobe``
+     - A configuration write completes in T0-1 of an accepted strobe
+   * -
+     - ``c_corner_epc_after_double_talk``
+     - A channel declares an echo-path change after a double-talk run and
+       before any restart. The echo-path jump itself is in the plant, so this
+       is the nearest point that the ports show.
+   * -
+     - ``c_corner_clipped_sin_far_silent``
+     - A record whose Sin beat was full scale (0x7FFF or 0x8000) has the far
+       end inactive
+   * -
+     - ``c_corner_answer_in_comfort_noise``,
+       ``c_corner_reversal_after_comfort_noise``
+     - ANSWER is declared on a channel while its comfort noise plays, and a
+       phase reversal follows on such a channel
+   * - Event kinds
+     - ``c_event_strobe_accepted``, ``c_event_strobe_ignored``,
+       ``c_event_overrun_rin``, ``c_event_overrun_sin``,
+       ``c_event_illegal_rin``, ``c_event_illegal_sin``,
+       ``c_event_underrun``, ``c_event_unexpected``, ``c_event_drop_sout``,
+       ``c_event_drop_rout``, ``c_event_late_sout``, ``c_event_late_rout``,
+       ``c_event_epc``, ``c_event_diverge``, ``c_event_tone_answer``,
+       ``c_event_tone_reversal``
+     - The event's unit signal pulses
+   * -
+     - ``c_event_overrun_both``, ``c_event_illegal_both``,
+       ``c_event_drop_both``
+     - The event happens on both streams in one cycle (for the same channel
+       where the event has one)
+   * - Pass modes
+     - ``c_mode_adapt``, ``c_mode_clear``, ``c_mode_hold``,
+       ``c_mode_hold_zero``, ``c_mode_disabled``, ``c_mode_missing``
+     - A record is taken with that mode, with ``rec_disable`` or with
+       ``rec_missing``
+   * - Detector
+     - ``c_detector_double_talk_start``, ``c_detector_double_talk_end``,
+       ``c_detector_boost_start``, ``c_detector_boost_end``,
+       ``c_detector_diverge_clear``
+     - A bit of ``dtd_freeze`` or ``dtd_boost`` rises or falls, and
+       ``dtd_clear_valid`` pulses
+   * - Tone disabler
+     - ``c_tone_disable_start``, ``c_tone_disable_end``,
+       ``c_tone_nlp_off_start``, ``c_tone_nlp_off_end``,
+       ``c_tone_state_answer``, ``c_tone_state_reversal``
+     - A bit of ``tone_disable`` or ``tone_nlp_off`` rises or falls, and a
+       ``tone_stat_tone`` with ANSWER or REVERSAL set
+   * - Processor
+     - ``c_processor_gate_close``, ``c_processor_gate_open``,
+       ``c_processor_fit_gained``, ``c_processor_fit_lost``,
+       ``c_processor_comfort_noise``
+     - A channel's ``gate`` or ``fit`` changes between two of its records, and
+       a record with both set
+   * - Buffers
+     - ``c_buffer_rin_full``, ``c_buffer_sin_full``
+     - Every entry of the capture half was written when the strobe is accepted
+   * -
+     - ``c_buffer_rin_empty``, ``c_buffer_sin_empty``
+     - No entry of the capture half was written at an accepted strobe other
+       than the first after reset
+   * -
+     - ``c_buffer_output_full``, ``c_buffer_output_empty``
+     - Every Sout entry, or none, of the write half was written by the next
+       accepted strobe (other than the first after reset)
+   * -
+     - ``c_buffer_sout_register_held``, ``c_buffer_rout_register_held``
+     - The output register holds a beat that is not accepted
+   * - Reset
+     - ``c_reset_in_t0``, ``c_reset_engine_busy``,
+       ``c_reset_record_in_tail``, ``c_reset_during_slots``,
+       ``c_reset_after_slots``, ``c_reset_output_stalled``
+     - ``rst_n`` falls in T0, while the engine is busy, while ``nlp_busy`` is
+       high, before the last slot of a frame, after the last slot with the
+       engine idle, and while a Sout beat waits for ``m_sout_tready``
+   * -
+     - ``c_reset_then_rin``, ``c_reset_then_sin``, ``c_reset_then_apb``
+     - A beat, or an APB access phase, in the first cycle after reset
+   * - Requests that meet
+     - ``c_meet_config_write_in_t0``
+     - A configuration write completes in T0 (the write before T0 is
+       ``c_corner_write_before_strobe``)
+   * -
+     - ``c_meet_w1c_against_frame``
+     - A W1C of ``IRQ_STATUS.FRAME`` completes in T0, the cycle of its set
+   * -
+     - ``c_meet_read_in_t0``, ``c_meet_read_after_t0``
+     - ``FRAME_COUNT`` is read in T0 and in T0 + 1
+   * -
+     - ``c_meet_rin_beat_in_t0``, ``c_meet_sin_beat_in_t0``
+     - An input beat is accepted in T0 of an accepted strobe
+   * -
+     - ``c_meet_recip_refit_waits``
+     - A refit request waits while the step computation uses the reciprocal
+   * -
+     - ``c_meet_clear_and_diverge``
+     - A channel's CLEAR pass finds both a ``CH_CLEAR`` request and a
+       divergence clear pending
+   * -
+     - ``c_meet_refit_against_record``
+     - A record of the channel whose refit is running is taken
+   * -
+     - ``c_meet_restart_against_new_fit``
+     - A channel restarts while a successful refit waits for its first record
+
+The remaining rows of the specification's table of requests that meet are
+covered by the event points: two beats for one entry are an overrun, and a
+slot that finds the output register full is a drop. Statistics updates and
+the snapshot never meet, so they have no cover point.
 
 Formal proofs
 -------------

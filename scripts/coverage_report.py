@@ -2,6 +2,7 @@
 # RTL coverage report
 import argparse
 import collections
+import os
 import re
 import subprocess
 import sys
@@ -64,9 +65,16 @@ def main():
     parser.add_argument("data", nargs="+")
     args = parser.parse_args()
 
-    # Merge the runs
-    print(f"coverage: merging {len(args.data)} runs into {args.merged}")
-    subprocess.run(["verilator_coverage", "--write", args.merged, *args.data], check=True)
+    # Merge the runs, noting any that left no data
+    found = [path for path in args.data if os.path.exists(path)]
+    for path in args.data:
+        if path not in found:
+            print(f"coverage: no data from {path}")
+    if not found:
+        print("coverage: FAILED, no coverage data")
+        return 1
+    print(f"coverage: merging {len(found)} runs into {args.merged}")
+    subprocess.run(["verilator_coverage", "--write", args.merged, *found], check=True)
     if args.annotate:
         print(f"coverage: annotating sources into {args.annotate}")
         subprocess.run(["verilator_coverage", "--annotate", args.annotate, "--annotate-min", "1",

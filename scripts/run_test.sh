@@ -13,6 +13,18 @@ status=$?
 echo "EXIT $status" >> "$log"
 seconds=$(($(date +%s) - start))
 
+# Take the CPU time of the run, because wall time depends on the load of the machine
+times > "$log.times"
+cpu=$(tail -n 1 "$log.times" | awk '{
+  total = 0
+  for (i = 1; i <= 2; i++) {
+    split($i, part, "m")
+    total += part[1] * 60 + part[2]
+  }
+  printf "%d", total + 0.5
+}')
+rm -f "$log.times"
+
 # A crash, a time-out or a missing result line is a failure
 reason=""
 if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
@@ -29,11 +41,11 @@ fi
 
 if [ -z "$reason" ]; then
   echo "RESULT PASSED" >> "$log"
-  echo "run: $name passed in $seconds s"
+  echo "run: $name passed in $seconds s ($cpu s CPU)"
   echo "1 passed, 0 failed"
 else
   echo "RESULT FAILED: $reason" >> "$log"
-  echo "run: $name FAILED in $seconds s ($reason)"
+  echo "run: $name FAILED in $seconds s, $cpu s CPU ($reason)"
   echo "0 passed, 1 failed"
 fi
 exit 0
