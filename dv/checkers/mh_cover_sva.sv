@@ -158,12 +158,11 @@ module mh_cover_sva #(
   logic [          31:0] noise_at_answer_reg;
   logic                  job_pending_reg;
   logic [  `MH_CH_W-1:0] job_channel_reg;
-
   logic [          31:0] freeze_prev_reg;
+
   wire  [          31:0] talk_rise = dtd_freeze & ~freeze_prev_reg;
   wire  [          31:0] talk_fall = ~dtd_freeze & freeze_prev_reg;
-  wire                   job_answer = job_pending_reg;
-  wire                   clear_answer = job_answer && step_mode == `MH_MODE_CLEAR;
+  wire                   clear_answer = job_pending_reg && step_mode == `MH_MODE_CLEAR;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
