@@ -352,12 +352,12 @@ Every test runs once for both its verdict and its coverage.
 ``--coverage-line --coverage-user`` in ``build/cov`` and writes one coverage
 file per run. ``make coverage`` then reuses those runs as long as their
 binaries are current, and runs the tests itself only when they are missing or
-out of date. CI works this way, so you get the same verdicts from
-``make test`` and ``make test COVERAGE=1``.
+out of date. CI runs the tests in this way. Instrumentation adds counters
+only, so a test passes or fails the same with and without ``COVERAGE=1``.
 
 Instrumentation roughly doubles the CPU time of a run (23.5 s against 47.0 s
 for 40 frames of ``slot_2000``), but a single instrumented pass still costs less
-than a plain pass followed by a coverage pass, and ``slot_2000`` now counts at
+than a plain pass followed by a coverage pass, and ``slot_2000`` counts at
 its full 2,000 frames.
 
 Lines that no input can reach are excluded in ``dv/coverage/exclusions.vlt``.
