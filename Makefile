@@ -61,7 +61,7 @@ TESTS := \
 # The summary still prints their failures and fails if one of them passes.
 KNOWN_FAIL := cng_level@erle
 
-.PHONY: all lint elab test coverage formal mutants synth clean
+.PHONY: all lint elab test coverage formal mutants synth pnr gate clean
 
 all: lint elab test
 
@@ -186,6 +186,76 @@ synth:
 		DESIGN_CONFIG=$(CURDIR)/syn/config.mk RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
 		RUN_LOG_NAME_STEM=1_3_timing run
 	$(PYTHON) syn/report.py $(SYN_BUILD)
+
+# Lay out the block or one unit on ASAP7 (outside CI)
+# A unit runs alone with UNIT and its size (make pnr UNIT=mh_frame
+# NUM_CHANNELS=8). Without UNIT every run of PNR_RUNS goes in turn.
+UNIT ?=
+NUM_CHANNELS ?=
+MAX_TAPS ?=
+SLOT_FIRST ?=
+SLOT_PITCH ?=
+PNR_CORES ?= 4
+PNR_RUNS := mh_filt mh_mem mh_norm mh_frame mh_dtd mh_tone mh_nlp mh_regs
+PNR_SIZE = $(strip $(foreach name,NUM_CHANNELS MAX_TAPS SLOT_FIRST SLOT_PITCH,$(if $($(name)),$(name)=$($(name)))))
+space := $(eval) $(eval)
+comma := ,
+pnr_folder = $(abspath $(BUILD))/pnr/$(1)$(subst $(space),,$(patsubst NUM_CHANNELS=%,_c%,$(patsubst \
+	MAX_TAPS=%,_t%,$(patsubst SLOT_FIRST=%,_f%,$(patsubst SLOT_PITCH=%,_p%,$(2))))))
+run_unit = $(word 1,$(subst :, ,$(1)))
+run_size = $(subst $(comma), ,$(word 2,$(subst :, ,$(1))))
+PNR_FOLDER = $(call pnr_folder,$(UNIT),$(PNR_SIZE))
+FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(UNIT) $(PNR_SIZE)
+
+pnr:
+ifeq ($(UNIT),)
+	@failed=""; \
+	$(foreach run,$(PNR_RUNS),$(MAKE) --no-print-directory pnr UNIT=$(call run_unit,$(run)) \
+		$(call run_size,$(run)) || failed="$$failed $(run)";) \
+	$(PYTHON) syn/pnr_report.py $(foreach run,$(PNR_RUNS),$(call pnr_folder,$(call run_unit,$(run)),$(call run_size,$(run)))); \
+	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed"; exit 1; fi
+else
+	@echo "pnr: $(UNIT) $(PNR_SIZE) in $(PNR_FOLDER)"
+	@mkdir -p $(PNR_FOLDER)
+	cd $(PNR_FOLDER) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile $(FLOW_ARGS) NUM_CORES=$(PNR_CORES) finish
+	cd $(PNR_FOLDER) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile $(FLOW_ARGS) \
+		RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl RUN_LOG_NAME_STEM=6_signoff run
+	$(PYTHON) syn/pnr_report.py $(PNR_FOLDER)
+endif
+
+# Run the synthesized netlist at a small size (outside CI)
+# The testbench binds no checkers here, because they look into RTL modules
+# that synthesis renames or dissolves.
+GATE_CONFIG ?= small
+GATE_TEST ?= basic
+GATE_BUILD := $(abspath $(BUILD))/gate
+GATE_SIZE = $(subst -G,,$(CONFIG_$(GATE_CONFIG)))
+GATE_NETLIST = $(GATE_BUILD)/syn/results/asap7/mh_lec/base/1_2_yosys.v
+CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) \
+	$(CELL_DIR)/dff.v $(CELL_DIR)/empty.v
+GATE_RESET_TB := dv/gate/mh_gate_reset_tb.v
+
+gate:
+	@echo "gate: synthesizing mh_lec at $(GATE_SIZE)"
+	@mkdir -p $(GATE_BUILD)/syn
+	cd $(GATE_BUILD)/syn && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+		DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=mh_lec $(GATE_SIZE) NUM_CORES=$(JOBS) synth \
+		> $(GATE_BUILD)/synth.log 2>&1 || { tail -30 $(GATE_BUILD)/synth.log; exit 1; }
+	@echo "gate: building the testbench on the netlist"
+	@$(VERILATOR) $(SIM_FLAGS) -Wno-PINNOTFOUND --top-module mh_lec_tb $(GATE_NETLIST) $(CELL_MODELS) \
+		$(MACRO_MODEL) $(TB_SRC) $(CONFIG_$(GATE_CONFIG)) --Mdir $(GATE_BUILD)/sim -o sim \
+		> $(GATE_BUILD)/sim.build.log 2>&1 || { tail -30 $(GATE_BUILD)/sim.build.log; exit 1; }
+	@scripts/run_test.sh $(GATE_BUILD)/$(GATE_TEST)@$(GATE_CONFIG).log $(GATE_BUILD)/sim/sim \
+		+TEST=$(GATE_TEST) +SEED=1 +seed=1 +verilator+seed+1 $(RUN_FLAGS) +DUMPDIR=$(GATE_BUILD)
+	@echo "gate: running the reset testbench in Icarus from unknown state"
+	iverilog -g2005 -o $(GATE_BUILD)/reset.vvp -s mh_gate_reset_tb \
+		$(patsubst %,-Pmh_gate_reset_tb.%,$(filter NUM_CHANNELS=% MAX_TAPS=%,$(GATE_SIZE))) \
+		$(GATE_RESET_TB) $(GATE_NETLIST) $(CELL_MODELS) $(MACRO_MODEL)
+	vvp -n $(GATE_BUILD)/reset.vvp > $(GATE_BUILD)/reset.log 2>&1; tail -4 $(GATE_BUILD)/reset.log
+	@grep -q "RESULT PASSED" $(GATE_BUILD)/$(GATE_TEST)@$(GATE_CONFIG).log && \
+		grep -q "^TEST gate_reset PASSED" $(GATE_BUILD)/reset.log && echo "gate: passed" || \
+		{ echo "gate: FAILED"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

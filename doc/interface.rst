@@ -135,6 +135,11 @@ block. In every cycle in which ``rst_n`` is low, ``s_rin_tready``,
 from the first cycle of reset, although the registers behind them clear at the
 clock edge. No transfer completes on any port while ``rst_n`` is low.
 
+The block has no reset synchronizer or reset register of its own, and ``rst_n``
+drives the synchronous reset of its flops directly. You must deliver ``rst_n``
+from your own reset synchronizer on ``clk`` through a buffered reset tree, so
+that it arrives no later than 30 percent of the clock period after the edge.
+
 Reset clears every control register, counter, flag, pointer and per-channel
 state, and both halves of the input and output buffers become empty. RAM
 contents are not reset. Every channel becomes clear-pending, and its history and

@@ -4,9 +4,33 @@
 SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 REPO_DIR := $(abspath $(SYN_DIR)..)
 
+# Choose the top and its size
+# UNIT names mh_lec or one of its units. A size variable left empty keeps the
+# RTL default, and a unit only takes the parameters it declares.
+UNIT ?= mh_lec
+NUM_CHANNELS ?=
+MAX_TAPS ?=
+SLOT_FIRST ?=
+SLOT_PITCH ?=
+
+UNIT_PARAMS_mh_lec := NUM_CHANNELS MAX_TAPS SLOT_FIRST SLOT_PITCH
+UNIT_PARAMS_mh_frame := NUM_CHANNELS MAX_TAPS SLOT_FIRST SLOT_PITCH
+UNIT_PARAMS_mh_mem := NUM_CHANNELS MAX_TAPS
+UNIT_PARAMS_mh_filt := MAX_TAPS
+UNIT_PARAMS_mh_norm := NUM_CHANNELS MAX_TAPS
+UNIT_PARAMS_mh_dtd := NUM_CHANNELS
+UNIT_PARAMS_mh_tone := NUM_CHANNELS
+UNIT_PARAMS_mh_nlp := NUM_CHANNELS MAX_TAPS
+UNIT_PARAMS_mh_regs := NUM_CHANNELS MAX_TAPS
+
+ifeq ($(origin UNIT_PARAMS_$(UNIT)),undefined)
+$(error UNIT=$(UNIT) is not mh_lec or one of its units)
+endif
+
 export PLATFORM = asap7
-export DESIGN_NAME = mh_lec
-export DESIGN_NICKNAME = mh_lec
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export VERILOG_TOP_PARAMS = $(foreach name,$(UNIT_PARAMS_$(UNIT)),$(if $($(name)),$(name) $($(name))))
 
 # Take the sources from the RTL file list and swap in the macro body of the RAM wrapper
 RTL_LIST := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(REPO_DIR)/rtl/mh_lec.f)
@@ -17,7 +41,13 @@ export SDC_FILE = $(SYN_DIR)constraint.sdc
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Keep the unit boundaries of the whole block for the per-unit reports, and
+# flatten a unit of its own so that ABC and repair work across its submodules.
+ifeq ($(UNIT),mh_lec)
 export SYNTH_HIERARCHICAL = 1
+else
+export SYNTH_HIERARCHICAL = 0
+endif
 
 # Keep every module, because the flow would otherwise dissolve units whose own
 # logic is small (mh_frame and mh_filt) and lose their cell counts.

@@ -1,17 +1,68 @@
 # Mahina-LEC timing constraints
 
-current_design mh_lec
-
 # Define the 384 MHz clock in picoseconds
 set clk_period 2604
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Group the ports
-set stream_inputs [get_ports {s_rin_tvalid s_rin_tdata* s_rin_tuser* s_sin_tvalid s_sin_tdata* s_sin_tuser*}]
-set ready_inputs [get_ports {m_sout_tready m_rout_tready}]
-set apb_inputs [get_ports {s_apb_psel s_apb_penable s_apb_pwrite s_apb_paddr* s_apb_pwdata*}]
-set stream_outputs [get_ports {m_sout_tvalid m_sout_tdata* m_sout_tuser* m_rout_tvalid m_rout_tdata* m_rout_tuser*}]
-set apb_outputs [get_ports {s_apb_prdata* s_apb_pready s_apb_pslverr}]
+# Sort the ports
+# The block ports keep their names inside the units, so one set of budgets
+# serves mh_lec and every unit as the top. A unit port with any other name
+# faces another unit.
+set reset_inputs {}
+set strobe_inputs {}
+set stream_inputs {}
+set ready_inputs {}
+set apb_inputs {}
+set unit_inputs {}
+foreach port [all_inputs -no_clocks] {
+  set name [get_name $port]
+  if { $name eq "rst_n" } {
+    lappend reset_inputs $port
+  } elseif { $name eq "frame_strobe" } {
+    lappend strobe_inputs $port
+  } elseif { [regexp {^s_(rin|sin)_t} $name] } {
+    lappend stream_inputs $port
+  } elseif { [regexp {^m_(sout|rout)_tready} $name] } {
+    lappend ready_inputs $port
+  } elseif { [regexp {^s_apb_} $name] } {
+    lappend apb_inputs $port
+  } else {
+    lappend unit_inputs $port
+  }
+}
+
+set ready_outputs {}
+set stream_outputs {}
+set apb_outputs {}
+set irq_outputs {}
+set unit_outputs {}
+foreach port [all_outputs] {
+  set name [get_name $port]
+  if { [regexp {^s_(rin|sin)_tready} $name] } {
+    lappend ready_outputs $port
+  } elseif { [regexp {^m_(sout|rout)_} $name] } {
+    lappend stream_outputs $port
+  } elseif { [regexp {^s_apb_} $name] } {
+    lappend apb_outputs $port
+  } elseif { $name eq "irq" } {
+    lappend irq_outputs $port
+  } else {
+    lappend unit_outputs $port
+  }
+}
+
+# Apply a delay to a group only when the top has such ports
+proc group_input_delay { min_max delay ports } {
+  if { [llength $ports] > 0 } {
+    set_input_delay -clock clk $min_max $delay $ports
+  }
+}
+
+proc group_output_delay { min_max delay ports } {
+  if { [llength $ports] > 0 } {
+    set_output_delay -clock clk $min_max $delay $ports
+  }
+}
 
 # Model the drivers and loads outside the block
 # The load is in fF and matches the one the platform gives ABC.
@@ -19,44 +70,65 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 3.9 [all_outputs]
 
 # Minimum input delays
-# Every input is launched by a flop on clk outside the block. The minimum is
-# the fastest clock-to-output of such a flop with a short wire.
-set_input_delay -clock clk -min 25 [get_ports rst_n]
-set_input_delay -clock clk -min 25 [get_ports frame_strobe]
-set_input_delay -clock clk -min 25 $stream_inputs
-set_input_delay -clock clk -min 25 $ready_inputs
-set_input_delay -clock clk -min 25 $apb_inputs
+# Every input is launched by a flop on clk, outside the block or in the
+# neighbouring unit. The minimum is the fastest clock-to-output of such a flop
+# with a short wire.
+group_input_delay -min 25 $reset_inputs
+group_input_delay -min 25 $strobe_inputs
+group_input_delay -min 25 $stream_inputs
+group_input_delay -min 25 $ready_inputs
+group_input_delay -min 25 $apb_inputs
+group_input_delay -min 25 $unit_inputs
 
 # Maximum input delays
-# The reset comes from the integrator's reset synchronizer and the strobe from
-# the PCM highway framer, both registered, with routing across the SoC.
-set_input_delay -clock clk -max [expr {0.30 * $clk_period}] [get_ports rst_n]
-set_input_delay -clock clk -max [expr {0.30 * $clk_period}] [get_ports frame_strobe]
-
-# Stream and APB inputs come from registers in the sample interface and the
-# APB bridge.
-set_input_delay -clock clk -max [expr {0.30 * $clk_period}] $stream_inputs
-set_input_delay -clock clk -max [expr {0.30 * $clk_period}] $apb_inputs
+# The integrator delivers rst_n from its own reset synchronizer through a
+# buffered reset tree, and the strobe comes registered from the PCM highway
+# framer. Both cross the SoC, so they get 30 percent of the cycle, the same as
+# the stream and APB inputs from registers in the sample interface and the APB
+# bridge.
+group_input_delay -max [expr {0.30 * $clk_period}] $reset_inputs
+group_input_delay -max [expr {0.30 * $clk_period}] $strobe_inputs
+group_input_delay -max [expr {0.30 * $clk_period}] $stream_inputs
+group_input_delay -max [expr {0.30 * $clk_period}] $apb_inputs
 
 # A sink may drive tready from its FIFO state through logic, so it gets half
 # the cycle.
-set_input_delay -clock clk -max [expr {0.50 * $clk_period}] $ready_inputs
+group_input_delay -max [expr {0.50 * $clk_period}] $ready_inputs
+
+# A path between two units is split in half at the unit boundary. The driving
+# unit is held to half the cycle by its output delay below, so the receiving
+# unit may assume the signal arrives half a cycle after the edge.
+group_input_delay -max [expr {0.50 * $clk_period}] $unit_inputs
 
 # Minimum output delays
-# Every output is captured by a flop on clk outside the block, whose hold time
-# is covered by the wire to it.
-set_output_delay -clock clk -min 0 [get_ports {s_rin_tready s_sin_tready}]
-set_output_delay -clock clk -min 0 $stream_outputs
-set_output_delay -clock clk -min 0 $apb_outputs
-set_output_delay -clock clk -min 0 [get_ports irq]
+# Every output is captured by a flop on clk outside the block or in the
+# neighbouring unit, whose hold time is covered by the wire to it.
+group_output_delay -min 0 $ready_outputs
+group_output_delay -min 0 $stream_outputs
+group_output_delay -min 0 $apb_outputs
+group_output_delay -min 0 $irq_outputs
+group_output_delay -min 0 $unit_outputs
 
 # Maximum output delays
 # The tready outputs, s_apb_pready and s_apb_pslverr pass rst_n or psel
 # through a gate, so input and output budgets must leave room for it.
-set_output_delay -clock clk -max [expr {0.30 * $clk_period}] [get_ports {s_rin_tready s_sin_tready}]
-set_output_delay -clock clk -max [expr {0.30 * $clk_period}] $apb_outputs
+group_output_delay -max [expr {0.30 * $clk_period}] $ready_outputs
+group_output_delay -max [expr {0.30 * $clk_period}] $apb_outputs
 
 # Stream outputs and irq leave from flops, gated with rst_n, to the packetizer
 # and the interrupt controller.
-set_output_delay -clock clk -max [expr {0.30 * $clk_period}] $stream_outputs
-set_output_delay -clock clk -max [expr {0.30 * $clk_period}] [get_ports irq]
+group_output_delay -max [expr {0.30 * $clk_period}] $stream_outputs
+group_output_delay -max [expr {0.30 * $clk_period}] $irq_outputs
+
+# The receiving unit gets the other half of the cycle. The two halves add up
+# to the whole cycle, so a path that passes both unit checks also meets the
+# clock across the boundary.
+group_output_delay -max [expr {0.50 * $clk_period}] $unit_outputs
+
+# Exclude the paths that pass straight through a unit from one neighbour to
+# another (rec_ready to rec_taken in mh_filt). The half-cycle budgets leave them
+# nothing, and their real budget depends on both neighbours. They are timed
+# whole, from flop to flop, by the block synthesis (make synth).
+if { [llength $unit_inputs] > 0 && [llength $unit_outputs] > 0 } {
+  set_false_path -from $unit_inputs -to $unit_outputs
+}
