@@ -233,7 +233,7 @@ GATE_SIZE = $(subst -G,,$(CONFIG_$(GATE_CONFIG)))
 GATE_NETLIST = $(GATE_BUILD)/syn/results/asap7/mh_lec/base/1_2_yosys.v
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(CELL_DIR)/asap7sc7p5t_*_RVT_*.v)) \
-	$(CELL_DIR)/dff.v $(CELL_DIR)/empty.v
+	$(CELL_DIR)/empty.v dv/gate/DFFHQx4_ASAP7_75t_R.v
 GATE_RESET_TB := dv/gate/mh_gate_reset_tb.v
 
 gate:
@@ -243,8 +243,9 @@ gate:
 		DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=mh_lec $(GATE_SIZE) NUM_CORES=$(JOBS) synth \
 		> $(GATE_BUILD)/synth.log 2>&1 || { tail -30 $(GATE_BUILD)/synth.log; exit 1; }
 	@echo "gate: building the testbench on the netlist"
-	@$(VERILATOR) $(SIM_FLAGS) -Wno-PINNOTFOUND --top-module mh_lec_tb $(GATE_NETLIST) $(CELL_MODELS) \
-		$(MACRO_MODEL) $(TB_SRC) $(CONFIG_$(GATE_CONFIG)) --Mdir $(GATE_BUILD)/sim -o sim \
+	@$(VERILATOR) $(SIM_FLAGS) -Wno-PINNOTFOUND -Wno-SPECIFYIGN --top-module mh_lec_tb -Irtl \
+		$(GATE_NETLIST) $(CELL_MODELS) $(MACRO_MODEL) $(TB_SRC) $(CONFIG_$(GATE_CONFIG)) \
+		--Mdir $(GATE_BUILD)/sim -o sim \
 		> $(GATE_BUILD)/sim.build.log 2>&1 || { tail -30 $(GATE_BUILD)/sim.build.log; exit 1; }
 	@scripts/run_test.sh $(GATE_BUILD)/$(GATE_TEST)@$(GATE_CONFIG).log $(GATE_BUILD)/sim/sim \
 		+TEST=$(GATE_TEST) +SEED=1 +seed=1 +verilator+seed+1 $(RUN_FLAGS) +DUMPDIR=$(GATE_BUILD)
