@@ -236,6 +236,10 @@ CELL_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(CELL_DIR)/asap7sc7
 	$(CELL_DIR)/empty.v dv/gate/DFFHQx4_ASAP7_75t_R.v
 GATE_RESET_TB := dv/gate/mh_gate_reset_tb.v
 
+# Compile the netlist model without optimization, because GCC had not finished
+# the straight-line netlist code at -O2 after half an hour.
+GATE_FLAGS := -Wno-PINNOTFOUND -Wno-SPECIFYIGN -MAKEFLAGS OPT_FAST=-O0
+
 gate:
 	@echo "gate: synthesizing mh_lec at $(GATE_SIZE)"
 	@mkdir -p $(GATE_BUILD)/syn
@@ -243,7 +247,7 @@ gate:
 		DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=mh_lec $(GATE_SIZE) NUM_CORES=$(JOBS) synth \
 		> $(GATE_BUILD)/synth.log 2>&1 || { tail -30 $(GATE_BUILD)/synth.log; exit 1; }
 	@echo "gate: building the testbench on the netlist"
-	@$(VERILATOR) $(SIM_FLAGS) -Wno-PINNOTFOUND -Wno-SPECIFYIGN --top-module mh_lec_tb -Irtl \
+	@$(VERILATOR) $(SIM_FLAGS) $(GATE_FLAGS) --top-module mh_lec_tb -Irtl \
 		$(GATE_NETLIST) $(CELL_MODELS) $(MACRO_MODEL) $(TB_SRC) $(CONFIG_$(GATE_CONFIG)) \
 		--Mdir $(GATE_BUILD)/sim -o sim \
 		> $(GATE_BUILD)/sim.build.log 2>&1 || { tail -30 $(GATE_BUILD)/sim.build.log; exit 1; }
