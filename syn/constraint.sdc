@@ -82,10 +82,10 @@ group_input_delay -min 25 $unit_inputs
 
 # Maximum input delays
 # The integrator delivers rst_n from its own reset synchronizer through a
-# buffered reset tree, and the strobe comes registered from the PCM highway
-# framer. Both cross the SoC, so they get 30 percent of the cycle, the same as
-# the stream and APB inputs from registers in the sample interface and the APB
-# bridge.
+# buffered reset tree, and the flow's repair step buffers the net again inside
+# the block. The strobe comes registered from the PCM highway framer. Both
+# cross the SoC, so they get 30 percent of the cycle, the same as the stream
+# and APB inputs from registers in the sample interface and the APB bridge.
 group_input_delay -max [expr {0.30 * $clk_period}] $reset_inputs
 group_input_delay -max [expr {0.30 * $clk_period}] $strobe_inputs
 group_input_delay -max [expr {0.30 * $clk_period}] $stream_inputs
