@@ -52,7 +52,7 @@ TESTS := \
 	port_errors@mid port_errors@mid:2 event_timing@mid strobe_errors@mid long_stall@mid long_stall@mid:2 \
 	clipped_near_silent_far@mid clear_while_frozen@mid \
 	dtd_double_talk@mid dtd_echo_jump@mid dtd_epc@mid dtd_diverge@mid dtd_clipped_silent_far@mid \
-	dtd_sin_gap@mid \
+	dtd_sin_gap@mid dtd_fresh_delay@erle \
 	tone_detect@mid tone_reject@mid tone_release@mid tone_threshold@mid \
 	small_wideband@small busy_strobe@small busy_strobe@small:2 \
 	basic@ship mode_switch_all@ship frame_load_wb@ship

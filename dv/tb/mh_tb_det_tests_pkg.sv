@@ -795,6 +795,24 @@ package mh_tb_det_tests_pkg;
       super.new("dtd_clipped_silent_far");
     endfunction
 
+    // The smoothed Sin power of the loud near end decays slowly, so the detector confirms
+    // Geigel hits on the echo of the returning far end until it has
+    function void report_false_talk(int channel, int first);
+      int last;
+      int flagged;
+      last = -1;
+      flagged = 0;
+      for (int n = first; n < first + samples_of(channel, 500.0) && n < watch.count(channel); n++) begin
+        if (watch.samples[channel][n].dt) begin
+          last = n;
+          flagged++;
+        end
+      end
+      note($sformatf(
+           "channel %0d: false double talk in the first far-end burst after the loud near end lasts %.1f ms (%0d samples flagged)",
+           channel, (last < 0) ? 0.0 : ms_of(channel, last - first + 1), flagged));
+    endfunction
+
     virtual function void configure();
       super.configure();
       converge = plusarg_int("CONVERGE", 1200);
@@ -820,6 +838,7 @@ package mh_tb_det_tests_pkg;
       int clipped[3];
       int wrong_sout[3];
       int stray[3];
+      int return_sample[3];
       shortint held_model_erle;
 
       if (!require_sizes(8, 64, 32, 64)) return;
@@ -922,12 +941,14 @@ package mh_tb_det_tests_pkg;
         plant = plant_of(c);
         plant.set_near_kind(NearNone);
         plant.set_far_kind(FarWhite);
+        return_sample[c] = watch.count(c) + (wideband[c] ? 2 : 1);
       end
       run_frames(800, "far end back");
       check_quiet("end");
       for (int c = 0; c < 3; c++) begin
         note($sformatf("channel %0d: ERLE %.1f dB over the last 50 ms with the far end back", c,
                        last_erle(c, 5)));
+        report_false_talk(c, return_sample[c]);
         check(last_erle(c, 5) >= Reconverged, $sformatf(
               "channel %0d lost its coefficients under the clipped near end", c));
       end
@@ -1020,6 +1041,101 @@ package mh_tb_det_tests_pkg;
       end
       read(`MH_REG_DIVERGE_COUNT, value);
       check(value == diverge_before, "DIVERGE_COUNT moved across the Sin gap");
+    endtask
+  endclass
+
+  // Channels enabled before a 40 ms echo at ERL 6 dB arrives, with quiet and louder near-end
+  // noise, must still reach the ERLE target within 1 s
+  class mh_tb_test_dtd_fresh_delay extends mh_tb_det_test;
+    localparam real ErlDb = 6.0;
+    localparam real DelayMs = 40.0;
+    localparam int TargetWindow = 100;
+    real noise_db[4];
+
+    function new();
+      super.new("dtd_fresh_delay");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = plusarg_int("FRAMES", 9600);
+      set_watchdog(frames + 4);
+    endfunction
+
+    // Longest run of double-talk samples from first on
+    function int longest_double_talk(int channel, int first, int last);
+      int run;
+      int longest;
+      run = 0;
+      longest = 0;
+      for (int n = first; n < last && n < watch.count(channel); n++) begin
+        run = watch.samples[channel][n].dt ? run + 1 : 0;
+        if (run > longest) longest = run;
+      end
+      return longest;
+    endfunction
+
+    // Highest detector ERLE, in dB, over the samples before the echo reaches Sin
+    function real erle_before_echo(int channel);
+      int highest;
+      highest = -32768;
+      for (int n = 0; n < samples_of(channel, DelayMs) && n < watch.count(channel); n++) begin
+        if (watch.samples[channel][n].erle > highest) highest = watch.samples[channel][n].erle;
+      end
+      return real'(highest) / 256.0;
+    endfunction
+
+    virtual task run();
+      int first_target;
+      int first_dt;
+      int second;
+      real worst;
+      real mean;
+
+      if (!require_sizes(4, 1024, 64, 16)) return;
+      wait_reset_done();
+
+      // Channels 0 and 1 narrowband, 2 and 3 wideband, each at both noise levels
+      enable = 32'h0F;
+      wideband = 32'h0C;
+      noise_db = '{50.0, 30.0, 50.0, 30.0};
+      fit_period(enable, wideband);
+      for (int c = 0; c < 4; c++) begin
+        use_plant(c, FarWhite, -15.0, ErlDb, DelayMs, wideband[c], noise_db[c]);
+      end
+      start(0);
+      run_frames(frames + 2, "white noise far end from enable");
+      check_quiet("end");
+
+      // Every window from 1 s on must reach the target
+      for (int c = 0; c < 4; c++) begin
+        if (watch.windows(c) <= TargetWindow) begin
+          fail($sformatf("channel %0d has %0d windows, too few to reach 1 s", c, watch.windows(c)));
+          continue;
+        end
+        worst = watch.lowest(c, TargetWindow, watch.windows(c) - 1);
+        mean = 0.0;
+        for (int w = TargetWindow; w < watch.windows(c); w++) mean += watch.erle_db[c][w];
+        mean = mean / (watch.windows(c) - TargetWindow);
+        first_target = window_reaching(c, 0, ErleTarget);
+        first_dt = -1;
+        for (int n = 0; first_dt < 0 && n < watch.count(c); n++) begin
+          if (watch.samples[c][n].dt) first_dt = n;
+        end
+        second = sample_rate(c);
+        note($sformatf("channel %0d (%s, noise %.0f dB below the far end) ERLE per 10 ms from 1 s, dB:%s",
+                       c, wideband[c] ? "wideband" : "narrowband", noise_db[c],
+                       erle_trace(c, TargetWindow, watch.windows(c) - TargetWindow)));
+        note($sformatf(
+             "channel %0d: ERLE after 1 s mean %.1f dB, lowest window %.1f dB, %.0f dB first reached in the window at %0d ms",
+             c, mean, worst, ErleTarget, (first_target < 0) ? -1 : 10 * first_target));
+        note($sformatf(
+             "channel %0d: detector ERLE up to %.1f dB before the echo arrived; %0d double-talk samples in the first second, the first at %.1f ms, longest run %.1f ms",
+             c, erle_before_echo(c), watch.double_talk(c, 0, second),
+             (first_dt < 0) ? -1.0 : ms_of(c, first_dt), ms_of(c, longest_double_talk(c, 0, second))));
+        check(worst >= ErleTarget, $sformatf(
+              "channel %0d ERLE %.1f dB below %.0f dB after 1 s", c, worst, ErleTarget));
+      end
     endtask
   endclass
 
@@ -1469,6 +1585,11 @@ package mh_tb_det_tests_pkg;
       end
       "dtd_clipped_silent_far": begin
         mh_tb_test_dtd_clipped_silent_far test;
+        test = new();
+        return test;
+      end
+      "dtd_fresh_delay": begin
+        mh_tb_test_dtd_fresh_delay test;
         test = new();
         return test;
       end

@@ -2532,15 +2532,18 @@ package mh_tb_tests_pkg;
     int bit_index;
     longint update;
     bit unchanged;
+    int increment;
     mh_tb_apb_op first;
     mh_tb_apb_op second;
 
-    function new(string what, bit [11:0] addr, int bit_index, longint update, bit unchanged);
+    function new(string what, bit [11:0] addr, int bit_index, longint update, bit unchanged,
+                 int increment = 1);
       this.what = what;
       this.addr = addr;
       this.bit_index = bit_index;
       this.update = update;
       this.unchanged = unchanged;
+      this.increment = increment;
     endfunction
 
     // Reads in u-2 and u must agree, reads in u-1 and u+1 must show the event
@@ -2555,18 +2558,37 @@ package mh_tb_tests_pkg;
     localparam int Underrun = 3;
     localparam int Disabled = 7;
     localparam int Rounds = 16;
+    localparam int DetectorRounds = 48;
+    localparam int DetectorKinds = 6;
+
+    // Detector settings that raise events on random traffic: EPC on any ERLE drop, divergence
+    // on the second tracking sample after every clear, never trained, so never double talk,
+    // and 2-sample tone blocks that qualify on any signal
+    localparam bit [31:0] NccNeverTrained = 32'hFF96_C000;
+    localparam bit [31:0] EpcOnAnyDrop = 32'h0001_0000;
+    localparam bit [31:0] DivergeEarly = 32'h0002_7FFF;
+    localparam bit [31:0] ToneShortBlocks = 32'h0000_0202;
+    localparam bit [31:0] ToneAnySignal = 32'h0000_0001;
+    localparam bit [31:0] ToneAnyInterval = 32'h00FF_0101;
+    localparam int ToneEven = 4;
+    localparam int ToneOdd = 5;
+    localparam int ToneLong = 6;
 
     mh_tb_probe probes[$];
     int judged;
+    int detector_rounds;
+    bit covered[DetectorKinds][2];
 
     function new();
       super.new("event_timing");
       judged = 0;
+      detector_rounds = 0;
+      foreach (covered[k, p]) covered[k][p] = 1'b0;
     endfunction
 
     virtual function void configure();
       super.configure();
-      frames = Rounds + 3;
+      frames = Rounds + DetectorRounds + 3;
       set_watchdog(frames);
     endfunction
 
@@ -2588,6 +2610,55 @@ package mh_tb_tests_pkg;
       pick = (round / 2) % addrs.size();
       probe = new(what, addrs[pick], bits[pick], update, round % 2 == 1);
       probes.push_back(probe);
+    endfunction
+
+    // Events that the model found in the last processed frame, per detector register
+    function int detector_pending(int kind);
+      case (kind)
+        0: return int'(env.regs.epc_pending);
+        1: return int'(env.regs.diverge_pending);
+        2: return int'(env.regs.detector_irq_pending[`MH_IRQ_EPC]);
+        3: return int'(env.regs.detector_irq_pending[`MH_IRQ_DIVERGE]);
+        4: return int'(env.regs.detector_irq_pending[`MH_IRQ_TONE_ANSWER]);
+        default: return int'(env.regs.detector_irq_pending[`MH_IRQ_TONE_REVERSAL]);
+      endcase
+    endfunction
+
+    // Probe one detector register, preferring one whose event is pending and whose read pair
+    // of this parity has not yet seen it
+    function void add_detector(int round, longint update);
+      bit unchanged;
+      int kind;
+      int pick;
+      string names[DetectorKinds];
+      bit [11:0] addrs[DetectorKinds];
+      int bits[DetectorKinds];
+      mh_tb_probe probe;
+      names = '{"EPC_COUNT", "DIVERGE_COUNT", "IRQ_STATUS.EPC", "IRQ_STATUS.DIVERGE",
+                "IRQ_STATUS.TONE_ANSWER", "IRQ_STATUS.TONE_REVERSAL"};
+      addrs = '{`MH_REG_EPC_COUNT, `MH_REG_DIVERGE_COUNT, `MH_REG_IRQ_STATUS, `MH_REG_IRQ_STATUS,
+                `MH_REG_IRQ_STATUS, `MH_REG_IRQ_STATUS};
+      bits = '{-1, -1, `MH_IRQ_EPC, `MH_IRQ_DIVERGE, `MH_IRQ_TONE_ANSWER, `MH_IRQ_TONE_REVERSAL};
+      unchanged = round % 2 == 1;
+      pick = -1;
+      for (int i = 0; i < DetectorKinds; i++) begin
+        kind = (round / 2 + i) % DetectorKinds;
+        if (pick < 0 && detector_pending(kind) > 0 && !covered[kind][unchanged]) pick = kind;
+      end
+      for (int i = 0; i < DetectorKinds; i++) begin
+        kind = (round / 2 + i) % DetectorKinds;
+        if (pick < 0 && detector_pending(kind) > 0) pick = kind;
+      end
+      if (pick < 0) pick = (round / 2) % DetectorKinds;
+      probe = new({"detector event ", names[pick]}, addrs[pick], bits[pick], update, unchanged,
+                  detector_pending(pick));
+      probes.push_back(probe);
+      if (detector_pending(pick) > 0) covered[pick][unchanged] = 1'b1;
+    endfunction
+
+    function bit detector_covered();
+      foreach (covered[k, p]) if (!covered[k][p]) return 1'b0;
+      return 1'b1;
     endfunction
 
     function bit remove_beat(int stream, int channel, int subframe);
@@ -2614,13 +2685,26 @@ package mh_tb_tests_pkg;
       check(probe.first.done_cycle == probe.first_cycle() &&
             probe.second.done_cycle == probe.first_cycle() + 2, {label, ": reads off their cycles"});
       if (probe.bit_index < 0) begin
-        check(new_value == old_value + (probe.unchanged ? 0 : 1), $sformatf(
-              "%s: %0d then %0d", label, old_value, new_value));
+        check(new_value == old_value + (probe.unchanged ? 0 : probe.increment), $sformatf(
+              "%s: %0d then %0d, expected an increase of %0d", label, old_value, new_value,
+              probe.unchanged ? 0 : probe.increment));
       end else begin
-        check(!old_value[probe.bit_index] && new_value[probe.bit_index] == !probe.unchanged,
-              $sformatf("%s: bit %0d read %0d then %0d", label, probe.bit_index,
-                        old_value[probe.bit_index], new_value[probe.bit_index]));
+        check(!old_value[probe.bit_index] &&
+              new_value[probe.bit_index] == (!probe.unchanged && probe.increment > 0), $sformatf(
+              "%s: bit %0d read %0d then %0d", label, probe.bit_index,
+              old_value[probe.bit_index], new_value[probe.bit_index]));
       end
+    endfunction
+
+    // Tone disabler bits for a round: two channels that alternate, so one of them enters
+    // fresh at every strobe and raises ANSWER, and one that stays on for three rounds
+    // in four, long enough to raise REVERSAL
+    function bit [31:0] tone_enable(int round);
+      bit [31:0] value;
+      value = 0;
+      value[(round % 2 == 0) ? ToneEven : ToneOdd] = 1'b1;
+      value[ToneLong] = round % 4 != 3;
+      return value;
     endfunction
 
     virtual task run();
@@ -2628,6 +2712,8 @@ package mh_tb_tests_pkg;
       longint x;
       longint slot[4];
       bit [31:0] enable;
+      int round;
+      bit detector_round;
 
       wait_reset_done();
       if (env.num_channels != 8) begin
@@ -2637,11 +2723,20 @@ package mh_tb_tests_pkg;
       enable = channel_mask() & ~(32'h1 << Disabled);
       set_channels(enable, enable, 0, 0);
       write(`MH_REG_IRQ_ENABLE, IrqAll);
+      write_check(`MH_REG_DTD_NCC, NccNeverTrained);
+      write_check(`MH_REG_EPC_DETECT, EpcOnAnyDrop);
+      write_check(`MH_REG_DIVERGE, DivergeEarly);
+      write_check(`MH_REG_TONE_BLOCK, ToneShortBlocks);
+      write_check(`MH_REG_TONE_LEVEL, ToneAnySignal);
+      write_check(`MH_REG_TONE_TIMING, ToneAnyInterval);
+      write_check(`MH_REG_CH_TONE_ENABLE, tone_enable(0));
       env.traffic.lead = 400;
       start_run();
       wait_frames(2);
 
-      for (int round = 0; round < Rounds; round++) begin
+      round = 0;
+      while (round < Rounds || (round < Rounds + DetectorRounds && !detector_covered())) begin
+        detector_round = round >= Rounds;
         t0 = env.frame.t0;
         x = env.next_t0();
         if (env.now + 10 > t0 + 250) fail($sformatf("round %0d starts late, in cycle %0d", round, env.now));
@@ -2649,11 +2744,12 @@ package mh_tb_tests_pkg;
         for (int k = 0; k < 4; k++) slot[k] = x + env.slot_first + k * env.slot_pitch;
         note($sformatf("round %0d, strobe at T0 %0d", round, x));
 
-        // Clear every status bit and flag
+        // Clear every status bit and flag, and move the tone disabler on
         void'(env.queue_apb(1'b1, `MH_REG_IRQ_STATUS, IrqAll, t0 + 250));
         void'(env.queue_apb(1'b1, `MH_REG_UNDERRUN_FLAGS, '1, t0 + 252));
         void'(env.queue_apb(1'b1, `MH_REG_OVERRUN_FLAGS, '1, t0 + 254));
         void'(env.queue_apb(1'b1, `MH_REG_DROP_FLAGS, '1, t0 + 256));
+        void'(env.queue_apb(1'b1, `MH_REG_CH_TONE_ENABLE, tone_enable(round + 1), t0 + 258));
 
         // Ignored strobe while slots are pending, illegal channel, duplicate beat
         probes.delete();
@@ -2667,8 +2763,11 @@ package mh_tb_tests_pkg;
         add(round, "duplicate beat", channel_reg(Overrun, `MH_REG_CH_OVERRUN_COUNT),
             `MH_REG_OVERRUN_FLAGS, Overrun, `MH_IRQ_OVERRUN, x - 799);
 
-        // Events of the strobe itself, one kind per round
-        if (round < 6) begin
+        // Events of the strobe itself, one kind per round, then the detector events
+        if (detector_round) begin
+          add_detector(round, x);
+          detector_rounds++;
+        end else if (round < 6) begin
           add(round, "accepted strobe", `MH_REG_FRAME_COUNT, 0, 0, `MH_IRQ_FRAME, x);
         end else if (round < 12) begin
           void'(remove_beat(Rin, Underrun, 0));
@@ -2699,9 +2798,16 @@ package mh_tb_tests_pkg;
         end
         wait_until(x + 240);
         foreach (probes[i]) judge(probes[i]);
+        round++;
       end
-      note($sformatf("%0d register pairs read around their update", judged));
-      check(judged == 7 * Rounds + 12, "a probe was not judged");
+      note($sformatf("%0d register pairs read around their update, %0d of them detector registers",
+                     judged, detector_rounds));
+      check(judged == 7 * round + 12, "a probe was not judged");
+      foreach (covered[k, p]) begin
+        check(covered[k][p], $sformatf(
+              "detector register %0d never seen changing with the reads %s", k,
+              p ? "two cycles before and in its update cycle" : "before and after its update"));
+      end
       check_quiet("end");
     endtask
   endclass
