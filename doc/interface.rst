@@ -580,7 +580,7 @@ The detector processes a record that is not missing in this order::
     if boost > 0: boost = boost - 1
 
     # restart tracking after a clearing pass, break runs on double talk
-    if mode = CLEAR: Pes = Pds, peak = -2^15, epc_run = 0, div_run = 0
+    if mode = CLEAR: Pes = Pds, peak = -2^15, settle = 0, epc_run = 0, div_run = 0
     if dt = 1:       epc_run = 0, div_run = 0
 
     # tracking sample
@@ -589,7 +589,8 @@ The detector processes a record that is not missing in this order::
         Pds  = leak(Pds, d*d, TRACK)             46-bit unsigned
         Pes  = leak(Pes, e*e, TRACK)             46-bit unsigned
         erle = dB(Pds, Pes)
-        peak = max(peak, erle)                   16-bit signed
+        settle  = min(settle + 1, 65535)
+        if settle >= 2^TRACK: peak = max(peak, erle)     16-bit signed
         epc_run = min(epc_run + 1, 65535) if peak - erle > DROP, else 0
         div_run = min(div_run + 1, 65535) if erle < LIMIT, else 0
         epc     = epc_run > 0 and epc_run >= HOLD
@@ -597,9 +598,10 @@ The detector processes a record that is not missing in this order::
         if epc:     boost = EPC_BOOST.TIME, peak = erle, epc_run = 0
         if diverge: peak = -2^15, epc_run = 0, div_run = 0
 
-``hang``, ``epc_run``, ``div_run`` and ``boost`` are 16-bit unsigned. A peak of
--2^15 means that no ERLE has been seen since the last restart, clear or
-divergence.
+``hang``, ``settle``, ``epc_run``, ``div_run`` and ``boost`` are 16-bit
+unsigned. ``settle`` counts the tracking samples since the last clearing pass.
+A peak of -2^15 means that no ERLE has been counted since the last restart,
+clear or divergence.
 
 Double talk
 ^^^^^^^^^^^
@@ -620,6 +622,17 @@ confirmed hit would freeze the very adaptation that trains it. At an ERL of
 a cleared channel can stay frozen for many frames. A clear-pending pass has
 y = 0 in the same way, so a clear requested while the channel is held is
 performed at the first pass after the hold, not delayed by false double talk.
+
+The peak follows ERLE only from the 2^TRACK-th tracking sample after the
+clearing pass on (the 512th at the reset value of TRACK). A restarted channel
+starts its tracking powers from zero, so its first tracking samples give the
+ratio of a handful of products. When the channel is enabled before its echo
+arrives, these products are near-end noise alone, and a single one can pass
+TRAINED. At an ERL of 6 dB the echo that arrives later then passes the Geigel
+test while the echo estimate is still small, and the channel stays in
+confirmed double talk for a long time. The same wait follows every clear and
+divergence. Note that an ERLE that the peak does not count still drives
+``CH_ERLE`` and the divergence run.
 
 The cross-correlation test ``Pyd^2 <= NCC_T2 * Pd * Py / 2^16`` is made on
 16-bit mantissas. ``norm(V)`` and the MSB index are as in Step scalars::
@@ -679,9 +692,10 @@ An echo-path change is declared when ERLE stays more than DROP below its own
 peak for HOLD consecutive tracking samples. Samples that are not tracking
 samples neither count nor break the run, except that double talk and a
 clearing pass break it.
-The declaration sets ``IRQ_STATUS.EPC``, increments ``EPC_COUNT`` and starts
-the raised step. The peak restarts from the current ERLE, so a second
-declaration needs a further drop.
+The declaration starts the raised step, and it sets ``IRQ_STATUS.EPC`` and
+increments ``EPC_COUNT`` at the next accepted strobe (see Event timing). The
+peak restarts from the current ERLE, so a second declaration needs a further
+drop.
 
 While ``boost`` is nonzero the channel's raised-step flag is set and reads as
 ``CH_STATE.EPC``. ``mh_norm`` samples the flag when it takes the channel's next
@@ -697,9 +711,9 @@ n+TIME, counting only records that were not missing.
 Divergence is declared when ERLE stays below LIMIT for DIVERGE.TIME consecutive
 tracking samples. It requests a clear of the channel, which sets its
 clear-pending flag and is performed by the rules in Channel restart and clear.
-It also sets ``IRQ_STATUS.DIVERGE`` and increments ``DIVERGE_COUNT``. When both
-are declared on one sample, both take effect and the divergence assignments
-come last.
+It also sets ``IRQ_STATUS.DIVERGE`` and increments ``DIVERGE_COUNT`` at the
+next accepted strobe. When both are declared on one sample, both take effect
+and the divergence assignments come last.
 
 The clearing pass that follows sets the tracking error power equal to the Sin
 power, so ERLE reads 0 dB and rises again as the filter reconverges. An
@@ -811,9 +825,10 @@ The channel then combines its two paths::
     if (ANSWER or REVERSAL) and quiet >= max(TONE_RELEASE, 1):
         ANSWER = 0, REVERSAL = 0, quiet = 0
 
-``quiet`` is 16-bit unsigned. ``IRQ_STATUS.TONE_ANSWER`` is set when ANSWER goes
-from 0 to 1, and ``IRQ_STATUS.TONE_REVERSAL`` when REVERSAL does. ``CH_TONE``
-reports both after every record. The release waits for the absence of any
+``quiet`` is 16-bit unsigned. A record on which ANSWER goes from 0 to 1 is a
+TONE_ANSWER event, and one on which REVERSAL does is a TONE_REVERSAL event.
+Each sets its ``IRQ_STATUS`` bit at the next accepted strobe (see Event
+timing). ``CH_TONE`` reports both after every record. The release waits for the absence of any
 signal rather than of the tone, because modem or fax data follows the answer
 tone and the canceller must stay disabled while it lasts.
 
@@ -895,7 +910,7 @@ and ``mh_norm`` read are flops.
      - [15:0] ``hang``, [31:16] ``peak``, [47:32] ``epc_run``
    * - mh_dtd
      - 7
-     - [15:0] ``div_run``, [31:16] ``boost``
+     - [15:0] ``div_run``, [31:16] ``boost``, [47:32] ``settle``
    * - mh_dtd
      - flops
      - ``dt`` and raised-step flag per channel, fresh per channel
@@ -1394,6 +1409,18 @@ returns the value after it.
      - The late handshake
      - 1
      - ``LATE_SOUT_COUNT`` or ``LATE_ROUT_COUNT``, ``IRQ_STATUS.LATE``
+   * - Echo-path change declared
+     - ``frame_strobe`` high for the first accepted strobe after the record
+     - 1
+     - ``EPC_COUNT``, ``IRQ_STATUS.EPC``
+   * - Divergence declared
+     - ``frame_strobe`` high for the first accepted strobe after the record
+     - 1
+     - ``DIVERGE_COUNT``, ``IRQ_STATUS.DIVERGE``
+   * - TONE_ANSWER or TONE_REVERSAL event
+     - ``frame_strobe`` high for the first accepted strobe after the record
+     - 1
+     - ``IRQ_STATUS.TONE_ANSWER`` or ``IRQ_STATUS.TONE_REVERSAL``
 
 Events whose registers change at the end of the same cycle all take effect,
 and a counter then increases by their total. For example, beats for an illegal
@@ -1416,17 +1443,24 @@ is in cycle a from cycle a + 2 on.
 A read of ``STATUS`` in cycle c returns ``ENGINE_BUSY`` = 1 when c is T0 of an
 accepted strobe or any later cycle before that frame's first idle cycle.
 
-The detector events (EPC and DIVERGE from the double-talk detector, TONE_ANSWER
-and TONE_REVERSAL from the tone disabler) are internal, and software sees them
-only through the registers. ``EPC_COUNT``, ``DIVERGE_COUNT`` and the status bit
-change at the end of the cycle p of the unit's event pulse (t = p and N = 0 in
-the rule above), so an enabled bit raises ``irq`` in cycle p + 2. The pulse
-comes no later than the unit's done pulse for the record that declared the
-event, so the registers change no later than the end of cycle ``rec_taken`` +
-120 of that record, and a read in cycle ``rec_taken`` + 121 or later returns
-the new value. The engine becomes idle only after every done pulse of its
-frame, so every detector event of a frame is in the registers before the
-frame's first idle cycle, and before ``STATUS.ENGINE_BUSY`` reads zero.
+The detector events (the last three rows) are collected while the engine
+processes a frame and are posted together at the next accepted strobe, at the
+end of T0 with ``FRAME_COUNT`` and the statistics snapshots. The detectors
+declare every event of a frame before the engine becomes idle, and a strobe is
+accepted only when it is idle, so every event of a frame is posted at the
+strobe that starts the next frame. A counter then increases by the number of its events in the
+frame (several channels, or both samples of a wideband channel, can declare in
+one frame), and a status bit is set when the frame had at least one of its
+events. An ignored strobe posts nothing, and the events wait for the next
+accepted strobe.
+
+Posting follows the rules above, so a W1C write of the bit in cycle T0 of the
+posting strobe loses against the event. A reset discards the events that are
+not yet posted. A channel restart or clear at the posting strobe, or the
+clearing pass that follows a divergence, does not withdraw an event that was
+collected. Only the events of a record whose channel restarts while the record
+is in progress are discarded (see Detector context), and they are never
+collected.
 
 Per-channel statistics (``CH_STATE``, ``CH_POWER``, ``CH_L1``, ``CH_ERLE``,
 ``CH_TONE``) are snapshots taken at the end of T0 of each accepted strobe, so a
