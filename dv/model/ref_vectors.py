@@ -136,9 +136,10 @@ class Dtd:
 
     def __init__(self):
         self.Pd = self.Py = self.Pyd = self.Px = self.Pds = self.Pes = 0
-        self.hang = self.epc_run = self.div_run = self.boost = 0
+        self.hang = self.settle = self.epc_run = self.div_run = self.boost = 0
         self.peak = -(1 << 15)
         self.dt = 0
+        self.unsettled = 0
 
     def record(self, x, d, y, e, M, mode, far, missing, reg):
         epc = div = 0
@@ -165,6 +166,7 @@ class Dtd:
                 self.boost -= 1
             if mode == 1:
                 self.Pes, self.peak, self.epc_run, self.div_run = self.Pds, -(1 << 15), 0, 0
+                self.settle = 0
             if self.dt:
                 self.epc_run = self.div_run = 0
             if far and not self.dt and mode == 0:
@@ -172,7 +174,11 @@ class Dtd:
                 self.Pds = leak(self.Pds, d * d, track)
                 self.Pes = leak(self.Pes, e * e, track)
                 erle = db(self.Pds, self.Pes)
-                self.peak = max(self.peak, erle)
+                self.settle = min(self.settle + 1, 65535)
+                if self.settle >= 1 << track:
+                    self.peak = max(self.peak, erle)
+                elif erle > self.peak:
+                    self.unsettled += 1
                 self.epc_run = min(self.epc_run + 1, 65535) if self.peak - erle > drop else 0
                 self.div_run = min(self.div_run + 1, 65535) if erle < limit else 0
                 epc = int(self.epc_run > 0 and self.epc_run >= hold)
@@ -608,7 +614,8 @@ DET_TRACE_REGS = dict(geigel=0x00034000, ncc=0x0332C000, detect=0x00040300,
 
 
 def det_trace(rng):
-    """Detector run at MAX_TAPS = 8 with double talk, path jumps and divergence."""
+    """Detector run at MAX_TAPS = 8 with an echo that arrives after 24 samples, double talk,
+    path jumps and divergence."""
     ch = Channel(8)
     cfg = (0x4000, 0x8000, 0x10000, 0x2000, 0x2000)
     rows = []
@@ -623,7 +630,9 @@ def det_trace(rng):
             ch.pending = 1
         x = 0 if 130 <= n < 140 else rng.uniform(-8000, 8000)
         hist = [x] + hist[:-1]
-        if n < 80:
+        if n < 24:
+            echo = 0
+        elif n < 80:
             echo = (hist[1] * 3) // 4 - hist[2] // 4
         else:
             echo = -hist[2] // 2 + hist[3] // 3
@@ -643,7 +652,7 @@ def det_trace(rng):
         bypass = 1 if n in (160, 161) else 0
         res = ch.process(x, d, missing, freeze, bypass, cfg, det=regs)
         rows.append((x, d, missing, freeze, bypass, event, regs['geigel'], regs['diverge'], res))
-    return rows
+    return rows, ch.dtd.unsettled
 
 
 TONE_TRACE_REGS = dict(coef=0x56E3278E, block=0x0000A010, level=0x40004E20,
@@ -756,7 +765,8 @@ def main():
 
     out.append("dettrace")
     events = dict(dt=0, epc=0, div=0, clear=0)
-    for x, d, missing, freeze, bypass, event, geigel, diverge, r in det_trace(rng):
+    rows, events['unsettled'] = det_trace(rng)
+    for x, d, missing, freeze, bypass, event, geigel, diverge, r in rows:
         out.append(row((x, d, missing, freeze, bypass, event, geigel, diverge, r['y'], r['e'],
                         r['state'],
                         r['erl'], r['erle'], r['epc'], r['div'], r['A'], r['B'], r['s'])))
@@ -765,7 +775,8 @@ def main():
         events['div'] += r['div']
         events['clear'] += int(((r['state'] >> 3) & 3) == 1)
     print("detector trace: %(dt)d double-talk samples, %(epc)d EPC, %(div)d divergence, "
-          "%(clear)d clearing passes" % events, file=sys.stderr)
+          "%(clear)d clearing passes, %(unsettled)d ERLE rises kept from the peak before "
+          "settling" % events, file=sys.stderr)
 
     out.append("tonetrace")
     block_inputs = []

@@ -202,6 +202,7 @@ package mh_ref_det_pkg;
     longint unsigned pds;
     longint unsigned pes;
     int unsigned hang;
+    int unsigned settle;
     int peak;
     int unsigned epc_run;
     int unsigned div_run;
@@ -220,6 +221,7 @@ package mh_ref_det_pkg;
       pds = 0;
       pes = 0;
       hang = 0;
+      settle = 0;
       peak = PeakNone;
       epc_run = 0;
       div_run = 0;
@@ -301,6 +303,7 @@ package mh_ref_det_pkg;
         if (mode == ModeClearCode) begin
           pes = pds;
           peak = PeakNone;
+          settle = 0;
           epc_run = 0;
           div_run = 0;
         end
@@ -315,7 +318,10 @@ package mh_ref_det_pkg;
           pds = mh_ref_det_leak(pds, 64'(longint'(d) * longint'(d)), track);
           pes = mh_ref_det_leak(pes, 64'(longint'(e) * longint'(e)), track);
           level = int'(erle());
-          if (level > peak) peak = level;
+
+          // Count the peak only once the tracking powers have settled
+          settle = (settle < Count16Max) ? settle + 1 : Count16Max;
+          if (settle >= (32'd1 << track) && level > peak) peak = level;
           if (peak - level > drop) epc_run = (epc_run < Count16Max) ? epc_run + 1 : Count16Max;
           else epc_run = 0;
           if (level < limit) div_run = (div_run < Count16Max) ? div_run + 1 : Count16Max;

@@ -198,7 +198,7 @@ package mh_tb_det_tests_pkg;
       end
     endtask
 
-    // Sleep to the quiet end of the frame, after every detector event of the frame
+    // Sleep to the quiet end of the frame
     task frame_end(int reads);
       longint target;
       target = env.next_t0() - 40 - 4 * reads - quiet_reserve;
@@ -787,7 +787,6 @@ package mh_tb_det_tests_pkg;
 
   // Full-scale clipped Sin under far-end silence writes nothing and declares nothing
   class mh_tb_test_dtd_clipped_silent_far extends mh_tb_det_test;
-    localparam int Settle = 80;
     int converge;
     int silent;
 
@@ -850,16 +849,8 @@ package mh_tb_det_tests_pkg;
       plant_channel(2, FarWhite, 6.0, 1.5, -100.0);
       start(0);
 
-      // Clear the channels again once the echo has reached Sin. The restart clear tracks
-      // ERLE on the noise ahead of the pure delay and marks the channels trained at once,
-      // after which the echo at ERL 6 dB keeps channel 2 in confirmed double talk.
-      run_frames(Settle, "echo reaching Sin");
-      write(`MH_REG_CH_CLEAR, 32'h07);
-      run_frames(converge - Settle, "converging");
+      run_frames(converge, "converging from enable");
       check_quiet("converged");
-      frame_end(2);
-      read(`MH_REG_EPC_COUNT, epc_before);
-      read(`MH_REG_DIVERGE_COUNT, diverge_before);
 
       for (int c = 0; c < 3; c++) begin
         note($sformatf("channel %0d converged: ERLE %.1f dB over 100 ms, %.1f dB over the last 30 ms",
@@ -872,6 +863,13 @@ package mh_tb_det_tests_pkg;
         plant.set_near_kind(NearClipped);
         start_sample[c] = watch.count(c);
       end
+
+      // Read the counters once the events of the last frame before the silence are posted.
+      // The frame in progress was sent before the change, and its events reach the registers
+      // at the second strobe from now.
+      wait_frames(2);
+      read(`MH_REG_EPC_COUNT, epc_before);
+      read(`MH_REG_DIVERGE_COUNT, diverge_before);
 
       // Once FAR_ACTIVE drops, CH_L1 and CH_ERLE hold and DOUBLE_TALK stays clear
       inactive = 1'b0;
@@ -929,7 +927,7 @@ package mh_tb_det_tests_pkg;
         check(watch.held_changes(c, start_sample[c], watch.count(c)) == 0, $sformatf(
               "channel %0d: coefficients changed in a held pass", c));
       end
-      frame_end(2);
+      wait_frames(1);
       read(`MH_REG_EPC_COUNT, value);
       check(value == epc_before, $sformatf("EPC_COUNT moved from %0d to %0d under far-end silence",
                                            epc_before, value));
@@ -994,8 +992,6 @@ package mh_tb_det_tests_pkg;
       start(0);
       run_frames(converge, "converging");
       check_quiet("converged");
-      frame_end(1);
-      read(`MH_REG_DIVERGE_COUNT, diverge_before);
 
       // The traffic for the coming frame is already placed, so the gap starts one frame later
       env.traffic.drop_sin = 32'h03;
@@ -1003,7 +999,11 @@ package mh_tb_det_tests_pkg;
         gap_start[c] = watch.count(c) + (wideband[c] ? 2 : 1);
         gap_window[c] = watch.windows(c);
       end
-      run_frames(gap, "Sin beats missing");
+
+      // Read the count once the last frame before the gap has posted its events
+      run_frames(2, "Sin beats missing");
+      read(`MH_REG_DIVERGE_COUNT, diverge_before);
+      run_frames(gap - 2, "Sin beats missing");
       env.traffic.drop_sin = 0;
       for (int c = 0; c < 2; c++) gap_end[c] = watch.count(c) + (wideband[c] ? 2 : 1);
       wait_frames(2);

@@ -105,6 +105,8 @@ package mh_tb_pkg;
     EffectProtocol,
     EffectLate,
     EffectStrobeError,
+    EffectEpc,
+    EffectDiverge,
     EffectFrame
   } mh_tb_effect_e;
 
@@ -438,12 +440,10 @@ package mh_tb_pkg;
     bit [31:0] epc_count;
     bit [31:0] diverge_count;
 
-    // Detector events of the frame in progress, which reach the registers at
-    // an internal cycle before the engine is idle, and W1C clears that met them
+    // Detector and tone events of the last processed frame, posted at the next accepted strobe
     int unsigned epc_pending;
     int unsigned diverge_pending;
     bit [NumIrq-1:0] detector_irq_pending;
-    bit [NumIrq-1:0] detector_irq_unknown;
 
     // Changes that events and W1C writes make at the end of a later cycle
     mh_tb_effect_t effects[$];
@@ -526,7 +526,6 @@ package mh_tb_pkg;
       epc_pending = 0;
       diverge_pending = 0;
       detector_irq_pending = 0;
-      detector_irq_unknown = 0;
       effects.delete();
     endfunction
 
@@ -646,7 +645,6 @@ package mh_tb_pkg;
       settle(now - 1);
       expected = value(addr);
       mask = ~unpredicted(addr);
-      if (!detector_read_ok(addr, rdata, expected, mask)) return 1'b0;
       if (((rdata ^ expected) & mask) == 0) return 1'b1;
       log.error($sformatf(
                 "APB read %s returned %s, expected %s",
@@ -663,34 +661,13 @@ package mh_tb_pkg;
       return 1'b0;
     endfunction
 
-    // Accept a detector register anywhere between its value before and after
-    // the pending detector events, and narrow the mask to the known bits
-    function bit detector_read_ok(bit [11:0] addr, bit [31:0] rdata, ref bit [31:0] expected,
-                                  ref bit [31:0] mask);
-      bit [11:0] word;
-      int unsigned pending;
-      word = addr & 12'hFFC;
-      if (word == `MH_REG_IRQ_STATUS) begin
-        mask = mask & ~32'(detector_irq_pending | detector_irq_unknown);
-        return 1'b1;
+    // Post the detector and tone events of the last frame at the end of T0
+    function void post_detector();
+      if (epc_pending != 0) at(now, 1'b0, EffectEpc, 0, epc_pending);
+      if (diverge_pending != 0) at(now, 1'b0, EffectDiverge, 0, diverge_pending);
+      for (int i = 0; i < NumIrq; i++) begin
+        if (detector_irq_pending[i]) at(now, 1'b0, EffectIrqSet, i, 0);
       end
-      if (word == `MH_REG_EPC_COUNT) pending = epc_pending;
-      else if (word == `MH_REG_DIVERGE_COUNT) pending = diverge_pending;
-      else return 1'b1;
-      if (rdata - expected <= 32'(pending)) begin
-        expected = rdata;
-        return 1'b1;
-      end
-      log.error($sformatf("APB read %s returned %s, expected %s to %0d more", mh_tb_hex(32'(addr)),
-                          mh_tb_hex(rdata), mh_tb_hex(expected), pending));
-      return 1'b0;
-    endfunction
-
-    // Put the detector events of the finished frame into the registers
-    function void commit_detector();
-      epc_count = epc_count + epc_pending;
-      diverge_count = diverge_count + diverge_pending;
-      irq_status = irq_status | detector_irq_pending;
       epc_pending = 0;
       diverge_pending = 0;
       detector_irq_pending = 0;
@@ -728,11 +705,7 @@ package mh_tb_pkg;
       int channel;
       channel = effect.index;
       case (effect.kind)
-        EffectIrqClear: begin
-          irq_status = irq_status & ~effect.value[NumIrq-1:0];
-          detector_irq_unknown = (detector_irq_unknown & ~effect.value[NumIrq-1:0]) |
-              (effect.value[NumIrq-1:0] & detector_irq_pending);
-        end
+        EffectIrqClear: irq_status = irq_status & ~effect.value[NumIrq-1:0];
         EffectIrqEnable: irq_enable = effect.value[NumIrq-1:0];
         EffectFlagClear: begin
           case (12'(effect.index))
@@ -769,6 +742,8 @@ package mh_tb_pkg;
           strobe_error_count++;
           irq_status[`MH_IRQ_STROBE_ERR] = 1'b1;
         end
+        EffectEpc: epc_count = epc_count + effect.value;
+        EffectDiverge: diverge_count = diverge_count + effect.value;
         default: begin
           frame_count++;
           irq_status[`MH_IRQ_FRAME] = 1'b1;
@@ -784,7 +759,6 @@ package mh_tb_pkg;
     function void check_irq(bit irq);
       settle(now - 2);
       if (irq == irq_level()) return;
-      if (irq && ((detector_irq_pending | detector_irq_unknown) & irq_enable) != 0) return;
       log.error($sformatf(
                 "irq is %0d, expected %0d (IRQ_STATUS %s, IRQ_ENABLE %s)",
                 irq,
@@ -833,7 +807,7 @@ package mh_tb_pkg;
     // Copy shadow to active at the end of T0 and return the clears taken
     function bit [31:0] accept_strobe();
       bit [31:0] taken;
-      commit_detector();
+      post_detector();
       foreach (shadow[addr]) active[addr] = shadow[addr];
       taken = clear_requests;
       clear_requests = 0;
