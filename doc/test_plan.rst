@@ -8,9 +8,9 @@ transaction layer around it models the frame schedule, the slot table, the
 input sorting, the output registers under the sink's stalls and the register
 file. The top-level scoreboard compares every Sout and Rout beat (data, TUSER
 and the cycle in which TVALID rises) and every register read with these models.
-Port events reach the register model at the cycle that the specification gives
-for each of them, so every read and the ``irq`` level in every cycle are
-compared exactly, in traffic as well as in quiet stretches.
+Port, detector and tone events reach the register model at the cycle that the
+specification gives for each of them, so every read and the ``irq`` level in
+every cycle are compared exactly, in traffic as well as in quiet stretches.
 
 Only the filter with the coefficient and history memory, and the nonlinear
 processor, have a testbench of their own, because their pipeline timing,
@@ -102,6 +102,8 @@ The detector and tone tests run at the mid set with three to six channels
 enabled, so that the strobe period can be cut to 3,500 or 4,000 cycles and a
 second of channel time stays within about two minutes. The tone tests use the
 reset tone settings, with 10 ms blocks, and the mid tail of 4 ms.
+``dtd_fresh_delay`` runs at the erle set, because a 40 ms delay needs the full
+64 ms tail.
 
 Tests
 -----
@@ -147,7 +149,13 @@ Tests
      - Each counter, channel flag and ``IRQ_STATUS`` bit read in the cycle
        before, the cycle of and the cycle after its update, for accepted and
        ignored strobes, illegal channels, duplicate beats, missing samples,
-       unexpected entries, drops and late Sout and Rout handshakes
+       unexpected entries, drops and late Sout and Rout handshakes. Detector
+       settings that declare EPC and divergence on random traffic, and 2-sample
+       tone blocks on channels whose ``CH_TONE_ENABLE`` bit toggles, then post
+       detector and tone events at every strobe, and ``EPC_COUNT``,
+       ``DIVERGE_COUNT`` and the four detector bits of ``IRQ_STATUS`` are each
+       read around their update at the end of T0 until every one has been seen
+       changing with both read pairs
    * - ``strobe_errors``
      - mid
      - Early strobe ignored and flagged, missing strobe stalls the schedule
@@ -224,10 +232,18 @@ Tests
    * - ``dtd_clipped_silent_far``
      - mid
      - Full-scale clipped Sin under far-end silence at ERL 6 to 12 dB, on
-       channels cleared once the echo has reached Sin and trained to 20 dB
-       ERLE before the clipping: held passes, ``CH_L1`` and ``CH_ERLE``
-       unchanged, no double talk, EPC or divergence, Sout = Sin once the echo
-       has left, and 20 dB ERLE as soon as the far end returns
+       channels trained from enable to 20 dB ERLE before the clipping: held
+       passes, ``CH_L1`` and ``CH_ERLE`` unchanged, no double talk, EPC or
+       divergence, Sout = Sin once the echo has left, and 20 dB ERLE as soon
+       as the far end returns. The length of the false double talk in the
+       first far-end burst after the clipping is printed from the model
+   * - ``dtd_fresh_delay``
+     - erle
+     - Channels enabled ahead of a 40 ms echo at ERL 6 dB, narrowband and
+       wideband, with near-end noise 50 dB and 30 dB below the far end and the
+       detector at its reset settings: every 10 ms window from 1 s on at least
+       30 dB ERLE (printed per window), with the detector ERLE before the echo
+       arrives and the double talk of the first second printed from the model
    * - ``dtd_sin_gap``
      - mid
      - Sin beats stop for 300 ms on converged channels while Rin goes on:

@@ -2561,10 +2561,11 @@ package mh_tb_tests_pkg;
     localparam int DetectorRounds = 48;
     localparam int DetectorKinds = 6;
 
-    // Detector settings that raise events on random traffic: EPC on any ERLE drop, divergence
+    // Detector settings that raise events on random traffic: tracking powers of one sample,
+    // so the ERLE peak counts from the first tracking sample, EPC on any ERLE drop, divergence
     // on the second tracking sample after every clear, never trained, so never double talk,
     // and 2-sample tone blocks that qualify on any signal
-    localparam bit [31:0] NccNeverTrained = 32'hFF96_C000;
+    localparam bit [31:0] NccNeverTrained = 32'hFF06_C000;
     localparam bit [31:0] EpcOnAnyDrop = 32'h0001_0000;
     localparam bit [31:0] DivergeEarly = 32'h0002_7FFF;
     localparam bit [31:0] ToneShortBlocks = 32'h0000_0202;
