@@ -65,101 +65,18 @@ module mh_dtd #(
   localparam integer DbFracW = 8;
   localparam integer HighLsb = 16;
 
-  // Multiplier and NCC widths
+  // Multiplier widths
   localparam integer MulW = MantW + 1;
   localparam integer MulPW = 2 * MulW;
-  localparam integer RhsW = 48;
-  localparam integer AlignW = RhsW + 1;
-  localparam integer KW = 9;
-  localparam integer RightW = 6;
-  localparam integer DbW = MulPW - FieldW;
-  localparam signed [KW-1:0] KBase = 16;
-  localparam signed [KW-1:0] KLeftLimit = 18;
-  localparam signed [KW-1:0] KRightLimit = -32;
-  localparam [RightW-1:0] RightMax = 6'd32;
-  localparam [MulW-1:0] DbScale = 17'd49321;
-  localparam [MulPW-1:0] DbRound = 34'h0_0000_8000;
-  localparam signed [DbW-1:0] DbMax = 18'sd32767;
-  localparam signed [DbW-1:0] DbMin = -18'sd32768;
   localparam [FieldW-1:0] PeakNone = 16'h8000;
   localparam [FieldW-1:0] CountMax = 16'hFFFF;
 
-  // Pipeline latencies of the shared datapath
+  // Step schedule, shared with the correlation test and the dB conversion
+  // Not every step of the shared schedule is used here.
   localparam integer StepW = 6;
-  localparam [StepW-1:0] ReadLatency = 6'd1;
-  localparam [StepW-1:0] MulLatency = 6'd2;
-  localparam [StepW-1:0] LeakLatency = 6'd3;
-  localparam [StepW-1:0] MantLatency = 6'd2;
-  localparam [StepW-1:0] LgLatency = 6'd3;
-  localparam [StepW-1:0] StepWords = Words[StepW-1:0];
-
-  // Sequence steps
-  // Steps count from the cycle after rec_taken. Each result is read in the
-  // step of its issue plus the latency of its pipe, and the multiplier takes
-  // one operand pair per step.
-  localparam [StepW-1:0] StepRead = 6'd0;
-  localparam [StepW-1:0] StepLoadPd = StepRead + ReadLatency;
-  localparam [StepW-1:0] StepLoadPy = StepLoadPd + 6'd1;
-  localparam [StepW-1:0] StepLoadPyd = StepLoadPd + 6'd2;
-  localparam [StepW-1:0] StepLoadPx = StepLoadPd + 6'd3;
-  localparam [StepW-1:0] StepLoadPds = StepLoadPd + 6'd4;
-  localparam [StepW-1:0] StepLoadPes = StepLoadPd + 6'd5;
-  localparam [StepW-1:0] StepLoadRuns = StepLoadPd + 6'd6;
-  localparam [StepW-1:0] StepLoadBoost = StepLoadPd + 6'd7;
-  localparam [StepW-1:0] StepMulDd = 6'd0;
-  localparam [StepW-1:0] StepMulYy = 6'd1;
-  localparam [StepW-1:0] StepMulYd = 6'd2;
-  localparam [StepW-1:0] StepMulXx = 6'd3;
-  localparam [StepW-1:0] StepMulDs = 6'd4;
-  localparam [StepW-1:0] StepMulEe = 6'd5;
-  localparam [StepW-1:0] StepMulTheta = 6'd6;
-  localparam [StepW-1:0] StepLeakPd = StepMulDd + MulLatency;
-  localparam [StepW-1:0] StepLeakPy = StepMulYy + MulLatency;
-  localparam [StepW-1:0] StepLeakPyd = StepMulYd + MulLatency;
-  localparam [StepW-1:0] StepLeakPx = StepMulXx + MulLatency;
-  localparam [StepW-1:0] StepLeakPds = StepMulDs + MulLatency;
-  localparam [StepW-1:0] StepLeakPes = StepMulEe + MulLatency;
-  localparam [StepW-1:0] StepMantPd = StepLeakPd + LeakLatency;
-  localparam [StepW-1:0] StepMantPy = StepLeakPy + LeakLatency;
-  localparam [StepW-1:0] StepAbs = StepLeakPyd + LeakLatency;
-  localparam [StepW-1:0] StepPxOut = StepLeakPx + LeakLatency;
-  localparam [StepW-1:0] StepPdsOut = StepLeakPds + LeakLatency;
-  localparam [StepW-1:0] StepPesOut = StepLeakPes + LeakLatency;
-  localparam [StepW-1:0] StepMantA = StepAbs + 6'd1;
-  localparam [StepW-1:0] StepMdOut = StepMantPd + MantLatency;
-  localparam [StepW-1:0] StepMyOut = StepMantPy + MantLatency;
-  localparam [StepW-1:0] StepMaOut = StepMantA + MantLatency;
-  localparam [StepW-1:0] StepHit = StepMulTheta + MulLatency;
-  localparam [StepW-1:0] StepMulT2 = StepMantPd + MantLatency + 6'd1;
-  localparam [StepW-1:0] StepTm = StepMulT2 + MulLatency;
-  localparam [StepW-1:0] StepMulMa = StepMantA + MantLatency + 6'd1;
-  localparam [StepW-1:0] StepK = StepMulMa;
-  localparam [StepW-1:0] StepMulHigh = StepMulMa + 6'd1;
-  localparam [StepW-1:0] StepMulLow = StepMulHigh + 6'd1;
-  localparam [StepW-1:0] StepLhs = StepMulMa + MulLatency;
-  localparam [StepW-1:0] StepRhsHigh = StepMulHigh + MulLatency;
-  localparam [StepW-1:0] StepRhs = StepMulLow + MulLatency;
-  localparam [StepW-1:0] StepAlign = StepRhs;
-  localparam [StepW-1:0] StepCompare = StepAlign + 6'd1;
-  localparam [StepW-1:0] StepDecide = StepCompare + 6'd1;
-  localparam [StepW-1:0] StepTrack = StepDecide + 6'd1;
-  localparam [StepW-1:0] StepMantPds = StepTrack + 6'd1;
-  localparam [StepW-1:0] StepMantPes = StepMantPds + 6'd1;
-  localparam [StepW-1:0] StepMantPx = StepMantPes + 6'd1;
-  localparam [StepW-1:0] StepMulErle = StepMantPes + LgLatency + 6'd1;
-  localparam [StepW-1:0] StepMulErl = StepMantPx + LgLatency + 6'd1;
-  localparam [StepW-1:0] StepErle = StepMulErle + MulLatency;
-  localparam [StepW-1:0] StepErl = StepMulErl + MulLatency;
-  localparam [StepW-1:0] StepLgPds = StepMantPds + LgLatency;
-  localparam [StepW-1:0] StepLgPes = StepMantPes + LgLatency;
-  localparam [StepW-1:0] StepLgPx = StepMantPx + LgLatency;
-  localparam [StepW-1:0] StepPeak = StepErle + 6'd1;
-  localparam [StepW-1:0] StepRuns = StepPeak + 6'd1;
-  localparam [StepW-1:0] StepDeclare = StepRuns + 6'd1;
-  localparam [StepW-1:0] StepFlags = StepDeclare + 6'd1;
-  localparam [StepW-1:0] StepWrite = StepFlags + 6'd1;
-  localparam [StepW-1:0] StepLast = StepWrite + StepWords - 6'd1;
-  localparam [StepW-1:0] StepIdle = {StepW{1'b1}};
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mh_dtd_steps.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // Context words
   localparam [WordIndexW-1:0] WordPd = 3'd0;
@@ -230,6 +147,7 @@ module mh_dtd #(
   reg         [    FieldW-1:0] epc_run_reg;
   reg         [    FieldW-1:0] div_run_reg;
   reg         [    FieldW-1:0] boost_reg;
+  reg         [    FieldW-1:0] settle_reg;
   reg         [    PowerW-1:0] px_track_reg;
   reg         [    PowerW-1:0] pds_track_reg;
   reg         [    PowerW-1:0] pes_track_reg;
@@ -240,18 +158,13 @@ module mh_dtd #(
   wire        [     AddrW-1:0] ram_addr;
   reg         [     WordW-1:0] ram_wdata;
 
-  // Bit 47 of the power words and bits [47:32] of word 7 are written as
-  // zero and never read back.
+  // Bit 47 of the power words is written as zero and never read back.
   /* verilator lint_off UNUSEDSIGNAL */
   wire        [     WordW-1:0] ram_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Shared multiplier
-  reg signed  [      MulW-1:0] mul_a_next;
-  reg signed  [      MulW-1:0] mul_b_next;
-  reg signed  [      MulW-1:0] mul_a_reg;
-  reg signed  [      MulW-1:0] mul_b_reg;
-  reg signed  [     MulPW-1:0] mul_p_reg;
+  wire        [     MulPW-1:0] mul_product;
   wire        [  ProductW-1:0] mul_low;
 
   // Leaky integrator and mantissa pipes
@@ -267,44 +180,29 @@ module mh_dtd #(
   // Geigel and NCC
   reg                          hit_reg;
   reg         [    PowerW-1:0] abs_pyd_reg;
-  reg         [     MantW-1:0] md_reg;
-  reg         [     MantW-1:0] my_reg;
-  reg         [     MantW-1:0] ma_reg;
-  reg         [     LeadW-1:0] jd_reg;
-  reg         [     LeadW-1:0] jy_reg;
-  reg         [     LeadW-1:0] ja_reg;
-  reg                          pd_zero_reg;
-  reg                          py_zero_reg;
-  reg                          a_zero_reg;
-  reg         [  ProductW-1:0] tm_reg;
-  reg         [  ProductW-1:0] lhs_reg;
-  reg         [  ProductW-1:0] rhs_high_reg;
-  reg         [      RhsW-1:0] rhs_reg;
-  reg signed  [        KW-1:0] k_reg;
-  reg         [    AlignW-1:0] left_reg;
-  reg                          lost_reg;
-  reg                          k_over_reg;
-  reg                          ncc_reg;
+  wire signed [      MulW-1:0] ncc_operand_a;
+  wire signed [      MulW-1:0] ncc_operand_b;
+  wire                         ncc;
   reg                          trained_reg;
-  wire        [    RightW-1:0] right_amount;
-  wire        [  ProductW-1:0] lost_bits;
 
   // Decision and tracking
   reg                          dt_reg;
   reg                          track_reg;
-  reg         [       LgW-1:0] lg_pds_reg;
-  reg         [       LgW-1:0] lg_pes_reg;
-  reg         [       LgW-1:0] lg_px_reg;
-  reg         [    FieldW-1:0] erle_reg;
-  reg         [    FieldW-1:0] erl_reg;
+  reg                          settled_reg;
+  wire        [    FieldW-1:0] settle_mask;
+  wire signed [      MulW-1:0] db_operand_a;
+  wire signed [      MulW-1:0] db_operand_b;
+  wire        [    FieldW-1:0] erle;
+  wire        [    FieldW-1:0] erl;
   reg                          epc_reg;
   reg                          diverge_reg;
   wire                         decide;
   wire                         hang_active;
   wire                         epc_now;
   wire                         diverge_now;
-  wire        [    FieldW-1:0] db_value;
   wire signed [    FieldW+1:0] peak_drop;
+  wire                         epc_grow;
+  wire                         div_grow;
 
   // Outputs
   reg                          done_reg;
@@ -329,27 +227,6 @@ module mh_dtd #(
       run_increment = (value == CountMax) ? CountMax : value + 1'b1;
     end
   endfunction
-
-  // Round and saturate a dB product to Q8.8
-  // The rounding bits below the result are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [FieldW-1:0] db_round;
-    input [MulPW-1:0] product;
-    reg [MulPW-1:0] rounded;
-    reg signed [DbW-1:0] scaled;
-    begin
-      rounded = product + DbRound;
-      scaled  = $signed(rounded[MulPW-1:FieldW]);
-      if (scaled > DbMax) begin
-        db_round = DbMax[FieldW-1:0];
-      end else if (scaled < DbMin) begin
-        db_round = DbMin[FieldW-1:0];
-      end else begin
-        db_round = scaled[FieldW-1:0];
-      end
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Step through the record
   assign busy = (step_reg != StepIdle);
@@ -440,7 +317,7 @@ module mh_dtd #(
       WordPds:  ram_wdata = {1'b0, pds_reg};
       WordPes:  ram_wdata = {1'b0, pes_reg};
       WordRuns: ram_wdata = {epc_run_reg, peak_reg, hang_reg};
-      default:  ram_wdata = {{FieldW{1'b0}}, boost_reg, div_run_reg};
+      default:  ram_wdata = {settle_reg, boost_reg, div_run_reg};
     endcase
   end
 
@@ -456,76 +333,26 @@ module mh_dtd #(
       .rdata(ram_rdata)
   );
 
-  // Select multiplier operands
-  // Operands picked in step t are multiplied in step t+1, and the product is
-  // read from mul_p_reg in step t+2.
-  always @(*) begin
-    mul_a_next = {MulW{1'b0}};
-    mul_b_next = {MulW{1'b0}};
-    case (step_reg)
-      StepMulDd, StepMulDs: begin
-        mul_a_next = {sin_reg[SampleW-1], sin_reg};
-        mul_b_next = {sin_reg[SampleW-1], sin_reg};
-      end
-      StepMulYy: begin
-        mul_a_next = {y_reg[SampleW-1], y_reg};
-        mul_b_next = {y_reg[SampleW-1], y_reg};
-      end
-      StepMulYd: begin
-        mul_a_next = {y_reg[SampleW-1], y_reg};
-        mul_b_next = {sin_reg[SampleW-1], sin_reg};
-      end
-      StepMulXx: begin
-        mul_a_next = {rin_reg[SampleW-1], rin_reg};
-        mul_b_next = {rin_reg[SampleW-1], rin_reg};
-      end
-      StepMulEe: begin
-        mul_a_next = {e_reg[SampleW-1], e_reg};
-        mul_b_next = {e_reg[SampleW-1], e_reg};
-      end
-      StepMulTheta: begin
-        mul_a_next = {1'b0, theta_reg};
-        mul_b_next = {1'b0, max_abs_reg};
-      end
-      StepMulT2: begin
-        mul_a_next = {1'b0, ncc_t2_reg};
-        mul_b_next = {1'b0, md_reg};
-      end
-      StepMulMa: begin
-        mul_a_next = {1'b0, ma_reg};
-        mul_b_next = {1'b0, ma_reg};
-      end
-      StepMulHigh: begin
-        mul_a_next = {1'b0, tm_reg[ProductW-1:FieldW]};
-        mul_b_next = {1'b0, my_reg};
-      end
-      StepMulLow: begin
-        mul_a_next = {1'b0, tm_reg[FieldW-1:0]};
-        mul_b_next = {1'b0, my_reg};
-      end
-      StepMulErle: begin
-        mul_a_next = {1'b0, lg_pds_reg} - {1'b0, lg_pes_reg};
-        mul_b_next = DbScale;
-      end
-      StepMulErl: begin
-        mul_a_next = {1'b0, lg_px_reg} - {1'b0, lg_pds_reg};
-        mul_b_next = DbScale;
-      end
-      default: begin
-        mul_a_next = {MulW{1'b0}};
-        mul_b_next = {MulW{1'b0}};
-      end
-    endcase
-  end
+  // Multiply one operand pair per step
+  mh_dtd_mul #(
+      .STEP_W(StepW)
+  ) u_mul (
+      .clk(clk),
+      .step(step_reg),
+      .sin(sin_reg),
+      .y(y_reg),
+      .rin(rin_reg),
+      .e(e_reg),
+      .theta(theta_reg),
+      .max_abs(max_abs_reg),
+      .ncc_operand_a(ncc_operand_a),
+      .ncc_operand_b(ncc_operand_b),
+      .db_operand_a(db_operand_a),
+      .db_operand_b(db_operand_b),
+      .product(mul_product)
+  );
 
-  // Multiply
-  always @(posedge clk) begin
-    mul_a_reg <= mul_a_next;
-    mul_b_reg <= mul_b_next;
-    mul_p_reg <= mul_a_reg * mul_b_reg;
-  end
-
-  assign mul_low = mul_p_reg[ProductW-1:0];
+  assign mul_low = mul_product[ProductW-1:0];
 
   // Feed the leaky integrator
   always @(*) begin
@@ -599,77 +426,30 @@ module mh_dtd #(
     end
   end
 
-  // Collect the NCC operands
+  // Take |Pyd| and the Geigel hit
   always @(posedge clk) begin
     if (step_reg == StepAbs) begin
       abs_pyd_reg <= leak_out[PowerW-1] ? (~leak_out + 1'b1) : leak_out;
     end
-    if (step_reg == StepMdOut) begin
-      md_reg      <= mant_out;
-      jd_reg      <= lead_out;
-      pd_zero_reg <= zero_out;
-    end
-    if (step_reg == StepMyOut) begin
-      my_reg      <= mant_out;
-      jy_reg      <= lead_out;
-      py_zero_reg <= zero_out;
-    end
-    if (step_reg == StepMaOut) begin
-      ma_reg     <= mant_out;
-      ja_reg     <= lead_out;
-      a_zero_reg <= zero_out;
-    end
     if (step_reg == StepHit) begin
       hit_reg <= ({1'b0, sin_abs_reg, {(SampleW - 1) {1'b0}}} >= mul_low);
     end
-    if (step_reg == StepTm) begin
-      tm_reg <= mul_low;
-    end
-    if (step_reg == StepK) begin
-      k_reg <= KBase + $signed({{(KW - LeadW - 1) {1'b0}}, ja_reg, 1'b0}) -
-          $signed({{(KW - LeadW) {1'b0}}, jd_reg}) - $signed({{(KW - LeadW) {1'b0}}, jy_reg});
-    end
-    if (step_reg == StepLhs) begin
-      lhs_reg <= mul_low;
-    end
-    if (step_reg == StepRhsHigh) begin
-      rhs_high_reg <= mul_low;
-    end
-    if (step_reg == StepRhs) begin
-      rhs_reg <= {rhs_high_reg, {FieldW{1'b0}}} + {{(RhsW - ProductW) {1'b0}}, mul_low};
-    end
   end
 
-  // Align the two sides of the NCC comparison
-  // A right shift of lhs is exact when no one is shifted out, and otherwise
-  // the comparison becomes strict. Beyond the clamps the outcome no longer
-  // depends on k.
-  assign right_amount = (k_reg <= KRightLimit) ? RightMax : 6'd0 - k_reg[RightW-1:0];
-  assign lost_bits = lhs_reg << (RightMax - right_amount);
-
-  always @(posedge clk) begin
-    if (step_reg == StepAlign) begin
-      k_over_reg <= (k_reg >= KLeftLimit);
-      if (k_reg >= 0) begin
-        left_reg <= {{(AlignW - ProductW) {1'b0}}, lhs_reg} << k_reg[4:0];
-        lost_reg <= 1'b0;
-      end else begin
-        left_reg <= {{(AlignW - ProductW) {1'b0}}, lhs_reg} >> right_amount;
-        lost_reg <= (lost_bits != {ProductW{1'b0}});
-      end
-    end
-    if (step_reg == StepCompare) begin
-      if (a_zero_reg) begin
-        ncc_reg <= 1'b1;
-      end else if (pd_zero_reg || py_zero_reg || k_over_reg) begin
-        ncc_reg <= 1'b0;
-      end else if (lost_reg) begin
-        ncc_reg <= (left_reg < {1'b0, rhs_reg});
-      end else begin
-        ncc_reg <= (left_reg <= {1'b0, rhs_reg});
-      end
-    end
-  end
+  mh_dtd_ncc #(
+      .STEP_W(StepW)
+  ) u_ncc (
+      .clk(clk),
+      .step(step_reg),
+      .ncc_t2(ncc_t2_reg),
+      .mant(mant_out),
+      .lead(lead_out),
+      .zero(zero_out),
+      .product(mul_low),
+      .operand_a(ncc_operand_a),
+      .operand_b(ncc_operand_b),
+      .ncc(ncc)
+  );
 
   // Compare the peak with TRAINED
   // The peak still holds its value from before the record until StepTrack,
@@ -679,7 +459,7 @@ module mh_dtd #(
   always @(posedge clk) begin
     if (step_reg == StepCompare) begin
       trained_reg <= ($signed({peak_reg[FieldW-1], peak_reg}) >=
-          $signed({1'b0, trained_db_reg, {DbFracW{1'b0}}})) &&
+                      $signed({1'b0, trained_db_reg, {DbFracW{1'b0}}})) &&
           (mode_reg != `MH_MODE_CLEAR) && (mode_reg != `MH_MODE_HOLD_ZERO);
     end
   end
@@ -690,7 +470,7 @@ module mh_dtd #(
 
   always @(posedge clk) begin
     if (decide) begin
-      dt_reg    <= far_now && ((hit_reg && trained_reg && ncc_reg) || hang_active);
+      dt_reg    <= far_now && ((hit_reg && trained_reg && ncc) || hang_active);
       track_reg <= !missing_reg && far_now && (mode_reg == `MH_MODE_ADAPT);
     end
     if (step_reg == StepTrack) begin
@@ -699,23 +479,25 @@ module mh_dtd #(
   end
 
   // Convert the tracking powers to dB
-  assign db_value = db_round(mul_p_reg);
+  mh_dtd_db #(
+      .STEP_W(StepW)
+  ) u_db (
+      .clk(clk),
+      .step(step_reg),
+      .lg(lg_out),
+      .product(mul_product),
+      .operand_a(db_operand_a),
+      .operand_b(db_operand_b),
+      .erle(erle),
+      .erl(erl)
+  );
+
+  // Count 2^TRACK tracking samples before the peak
+  assign settle_mask = {FieldW{1'b1}} << track_shift_reg;
 
   always @(posedge clk) begin
-    if (step_reg == StepLgPds) begin
-      lg_pds_reg <= lg_out;
-    end
-    if (step_reg == StepLgPes) begin
-      lg_pes_reg <= lg_out;
-    end
-    if (step_reg == StepLgPx) begin
-      lg_px_reg <= lg_out;
-    end
-    if (step_reg == StepErle) begin
-      erle_reg <= db_value;
-    end
-    if (step_reg == StepErl) begin
-      erl_reg <= db_value;
+    if (step_reg == StepSettle) begin
+      settled_reg <= ((settle_reg & settle_mask) != {FieldW{1'b0}});
     end
   end
 
@@ -723,8 +505,10 @@ module mh_dtd #(
   assign peak_drop = $signed(
       {{2{peak_reg[FieldW-1]}}, peak_reg}
   ) - $signed(
-      {{2{erle_reg[FieldW-1]}}, erle_reg}
+      {{2{erle[FieldW-1]}}, erle}
   );
+  assign epc_grow = (peak_drop > $signed({2'b00, drop_reg}));
+  assign div_grow = ($signed(erle) < $signed(limit_reg));
   assign epc_now = track_reg && (epc_run_reg != {FieldW{1'b0}}) && (epc_run_reg >= hold_reg);
   assign diverge_now = track_reg && (div_run_reg != {FieldW{1'b0}}) &&
       (div_run_reg >= diverge_time_reg);
@@ -765,6 +549,7 @@ module mh_dtd #(
     if (step_reg == StepLoadBoost) begin
       div_run_reg <= fresh_record_reg ? {FieldW{1'b0}} : ram_rdata[FieldW-1:0];
       boost_reg   <= fresh_record_reg ? {FieldW{1'b0}} : ram_rdata[FieldW+:FieldW];
+      settle_reg  <= fresh_record_reg ? {FieldW{1'b0}} : ram_rdata[2*FieldW+:FieldW];
     end
 
     // Smooth the detector powers
@@ -782,7 +567,7 @@ module mh_dtd #(
     if (decide && !missing_reg) begin
       if (!far_now) begin
         hang_reg <= {FieldW{1'b0}};
-      end else if (hit_reg && trained_reg && ncc_reg) begin
+      end else if (hit_reg && trained_reg && ncc) begin
         hang_reg <= hangover_reg;
       end else if (hang_active) begin
         hang_reg <= hang_reg - 1'b1;
@@ -795,45 +580,41 @@ module mh_dtd #(
         boost_reg <= boost_reg - 1'b1;
       end
       if (mode_reg == `MH_MODE_CLEAR) begin
-        pes_reg  <= pds_reg;
-        peak_reg <= PeakNone;
+        pes_reg    <= pds_reg;
+        peak_reg   <= PeakNone;
+        settle_reg <= {FieldW{1'b0}};
       end
       if ((mode_reg == `MH_MODE_CLEAR) || dt_reg) begin
         epc_run_reg <= {FieldW{1'b0}};
         div_run_reg <= {FieldW{1'b0}};
       end
       if (track_reg && !dt_reg) begin
-        px_reg  <= px_track_reg;
-        pds_reg <= pds_track_reg;
-        pes_reg <= pes_track_reg;
+        px_reg     <= px_track_reg;
+        pds_reg    <= pds_track_reg;
+        pes_reg    <= pes_track_reg;
+        settle_reg <= run_increment(settle_reg);
       end
     end
 
-    // Follow the ERLE peak
-    if ((step_reg == StepPeak) && track_reg && ($signed(erle_reg) > $signed(peak_reg))) begin
-      peak_reg <= erle_reg;
+    // Follow the ERLE peak once the tracking powers have settled
+    if ((step_reg == StepPeak) && track_reg && settled_reg && ($signed(
+            erle
+        ) > $signed(
+            peak_reg
+        ))) begin
+      peak_reg <= erle;
     end
 
     // Count the runs
     if ((step_reg == StepRuns) && track_reg) begin
-      epc_run_reg <= (peak_drop > $signed(
-          {2'b00, drop_reg}
-      )) ? run_increment(
-          epc_run_reg
-      ) : {FieldW{1'b0}};
-      div_run_reg <= ($signed(
-          erle_reg
-      ) < $signed(
-          limit_reg
-      )) ? run_increment(
-          div_run_reg
-      ) : {FieldW{1'b0}};
+      epc_run_reg <= epc_grow ? run_increment(epc_run_reg) : {FieldW{1'b0}};
+      div_run_reg <= div_grow ? run_increment(div_run_reg) : {FieldW{1'b0}};
     end
 
     // Act on the declarations, divergence last
     if ((step_reg == StepDeclare) && epc_now) begin
       boost_reg   <= boost_time_reg;
-      peak_reg    <= erle_reg;
+      peak_reg    <= erle;
       epc_run_reg <= {FieldW{1'b0}};
     end
     if ((step_reg == StepDeclare) && diverge_now) begin
@@ -885,7 +666,7 @@ module mh_dtd #(
       diverge_pulse_reg <= (step_reg == StepFlags) && commit && diverge_reg;
       if (step_reg == StepFlags) begin
         stat_channel_reg <= channel_reg;
-        stat_erle_reg    <= {erl_reg, erle_reg};
+        stat_erle_reg    <= {erl, erle};
       end
     end
   end

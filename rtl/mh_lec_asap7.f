@@ -10,6 +10,9 @@ rtl/mh_norm_step.v
 rtl/mh_norm.v
 rtl/mh_dtd_leak.v
 rtl/mh_dtd_mant.v
+rtl/mh_dtd_mul.v
+rtl/mh_dtd_ncc.v
+rtl/mh_dtd_db.v
 rtl/mh_dtd.v
 rtl/mh_frame_in.v
 rtl/mh_frame_seq.v
