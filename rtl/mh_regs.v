@@ -108,6 +108,7 @@ module mh_regs #(
   localparam integer ToneW = `MH_TONE_STATE_W;
   localparam integer CountW = `MH_COUNT_W;
   localparam integer GlobalW = 32;
+  localparam integer EventW = $clog2(2 * MapW + 1);
 
   localparam [MapW-1:0] ChannelMask = {MapW{1'b1}} >> (MapW - NUM_CHANNELS);
   localparam [2*MapW-1:0] SampleMask = {(2 * MapW) {1'b1}} >> (2 * (MapW - NUM_CHANNELS));
@@ -184,6 +185,10 @@ module mh_regs #(
   reg [GlobalW-1:0] late_rout_count_reg;
   reg [GlobalW-1:0] epc_count_reg;
   reg [GlobalW-1:0] diverge_count_reg;
+  reg [EventW-1:0] epc_frame_reg;
+  reg [EventW-1:0] diverge_frame_reg;
+  reg answer_frame_reg;
+  reg reversal_frame_reg;
   reg [15:0] frame_load_reg;
   wire [1:0] protocol_step;
   wire [2*MapW-1:0] underrun_samples;
@@ -393,10 +398,10 @@ module mh_regs #(
     irq_set[`MH_IRQ_DROP] = drop_sout_valid | drop_rout_valid;
     irq_set[`MH_IRQ_LATE] = late_sout | late_rout;
     irq_set[`MH_IRQ_FRAME] = frame_accept;
-    irq_set[`MH_IRQ_DIVERGE] = dtd_diverge;
-    irq_set[`MH_IRQ_EPC] = dtd_epc;
-    irq_set[`MH_IRQ_TONE_ANSWER] = tone_answer;
-    irq_set[`MH_IRQ_TONE_REVERSAL] = tone_reversal;
+    irq_set[`MH_IRQ_DIVERGE] = frame_accept && (diverge_frame_reg != {EventW{1'b0}});
+    irq_set[`MH_IRQ_EPC] = frame_accept && (epc_frame_reg != {EventW{1'b0}});
+    irq_set[`MH_IRQ_TONE_ANSWER] = frame_accept && answer_frame_reg;
+    irq_set[`MH_IRQ_TONE_REVERSAL] = frame_accept && reversal_frame_reg;
   end
 
   assign irq_clear = (write_done && addr_byte == `MH_REG_IRQ_STATUS) ?
@@ -421,6 +426,24 @@ module mh_regs #(
 
   assign irq = irq_reg & rst_n;
 
+  // Collect detector events until the next accepted strobe
+  // An event in T0 itself joins the frame that this strobe starts.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epc_frame_reg <= {EventW{1'b0}};
+      diverge_frame_reg <= {EventW{1'b0}};
+      answer_frame_reg <= 1'b0;
+      reversal_frame_reg <= 1'b0;
+    end else begin
+      epc_frame_reg <= (frame_accept ? {EventW{1'b0}} : epc_frame_reg) +
+          {{(EventW - 1) {1'b0}}, dtd_epc};
+      diverge_frame_reg <= (frame_accept ? {EventW{1'b0}} : diverge_frame_reg) +
+          {{(EventW - 1) {1'b0}}, dtd_diverge};
+      answer_frame_reg <= (answer_frame_reg && !frame_accept) || tone_answer;
+      reversal_frame_reg <= (reversal_frame_reg && !frame_accept) || tone_reversal;
+    end
+  end
+
   // Count global events
   assign protocol_step = {1'b0, illegal_rin} + {1'b0, illegal_sin} + {1'b0, unexpected_valid};
 
@@ -440,8 +463,10 @@ module mh_regs #(
       protocol_count_reg <= protocol_count_reg + {{(GlobalW - 2) {1'b0}}, protocol_step};
       late_sout_count_reg <= late_sout_count_reg + {{(GlobalW - 1) {1'b0}}, late_sout};
       late_rout_count_reg <= late_rout_count_reg + {{(GlobalW - 1) {1'b0}}, late_rout};
-      epc_count_reg <= epc_count_reg + {{(GlobalW - 1) {1'b0}}, dtd_epc};
-      diverge_count_reg <= diverge_count_reg + {{(GlobalW - 1) {1'b0}}, dtd_diverge};
+      if (frame_accept) begin
+        epc_count_reg <= epc_count_reg + {{(GlobalW - EventW) {1'b0}}, epc_frame_reg};
+        diverge_count_reg <= diverge_count_reg + {{(GlobalW - EventW) {1'b0}}, diverge_frame_reg};
+      end
       if (frame_load_valid) begin
         frame_load_reg <= frame_load;
       end

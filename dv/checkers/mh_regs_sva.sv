@@ -120,6 +120,12 @@ module mh_regs_sva #(
   logic [4:0] read_channel;
   logic [11:0] read_offset;
 
+  // Detector events of the frame in progress, posted at the next accepted strobe
+  int unsigned frame_epc;
+  int unsigned frame_diverge;
+  logic frame_answer;
+  logic frame_reversal;
+
   logic [`MH_IRQ_W-1:0] irq_set;
   logic [`MH_IRQ_W-1:0] irq_clear;
   logic [`MH_IRQ_W-1:0] ref_irq_status;
@@ -274,10 +280,10 @@ module mh_regs_sva #(
     irq_set[`MH_IRQ_DROP] = drop_sout_valid || drop_rout_valid;
     irq_set[`MH_IRQ_LATE] = late_sout || late_rout;
     irq_set[`MH_IRQ_FRAME] = frame_accept;
-    irq_set[`MH_IRQ_DIVERGE] = dtd_diverge;
-    irq_set[`MH_IRQ_EPC] = dtd_epc;
-    irq_set[`MH_IRQ_TONE_ANSWER] = tone_answer;
-    irq_set[`MH_IRQ_TONE_REVERSAL] = tone_reversal;
+    irq_set[`MH_IRQ_DIVERGE] = frame_accept && frame_diverge != 0;
+    irq_set[`MH_IRQ_EPC] = frame_accept && frame_epc != 0;
+    irq_set[`MH_IRQ_TONE_ANSWER] = frame_accept && frame_answer;
+    irq_set[`MH_IRQ_TONE_REVERSAL] = frame_accept && frame_reversal;
 
     underrun_set = '0;
     overrun_set = '0;
@@ -295,6 +301,21 @@ module mh_regs_sva #(
     underrun_clear = (write_done && byte_addr == `MH_REG_UNDERRUN_FLAGS) ? s_apb_pwdata : '0;
     overrun_clear = (write_done && byte_addr == `MH_REG_OVERRUN_FLAGS) ? s_apb_pwdata : '0;
     drop_clear = (write_done && byte_addr == `MH_REG_DROP_FLAGS) ? s_apb_pwdata : '0;
+  end
+
+  // Collect the detector events of each frame
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_epc <= 0;
+      frame_diverge <= 0;
+      frame_answer <= 1'b0;
+      frame_reversal <= 1'b0;
+    end else begin
+      frame_epc <= (frame_accept ? 0 : frame_epc) + 32'(dtd_epc);
+      frame_diverge <= (frame_accept ? 0 : frame_diverge) + 32'(dtd_diverge);
+      frame_answer <= (frame_answer && !frame_accept) || tone_answer;
+      frame_reversal <= (frame_reversal && !frame_accept) || tone_reversal;
+    end
   end
 
   // Track the expected status, a set winning over a clear
@@ -547,20 +568,32 @@ module mh_regs_sva #(
       cfg_nlp_gate == `MH_RESET_NLP_GATE && cfg_nlp_ramp == `MH_RESET_NLP_RAMP &&
       cfg_tone_sine == `MH_RESET_TONE_SINE);
 
-  // Detector event counters
+  // Detector event counters, posted at the accepted strobe
   a_epc_count :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> epc_count == $past(
       epc_count
-  ) + 32'($past(
-      dtd_epc
-  )));
+  ) + ($past(
+      frame_accept
+  ) ? $past(
+      frame_epc
+  ) : 0));
 
   a_diverge_count :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> diverge_count == $past(
       diverge_count
-  ) + 32'($past(
-      dtd_diverge
-  )));
+  ) + ($past(
+      frame_accept
+  ) ? $past(
+      frame_diverge
+  ) : 0));
+
+  // Every event of a frame comes before the strobe that posts it
+  a_event_before_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dtd_epc || dtd_diverge || tone_answer || tone_reversal) |-> !frame_accept);
+
+  c_events_added :
+  cover property (@(posedge clk) rst_n && frame_accept && frame_epc + frame_diverge > 1);
 
   c_epc_counted :
   cover property (@(posedge clk) rst_n && dtd_epc);
