@@ -157,8 +157,8 @@ Third review
 
 The nonlinear processor, the tail order and the detector rules were reviewed
 against the requirements and the extended plan before the units were
-integrated. The last two rows were found while the detector was integrated at
-the top level.
+integrated. Rows T7 and T8 were found while the detector was integrated at the
+top level, and T9 in a later detector test.
 
 .. list-table::
    :header-rows: 1
@@ -223,3 +223,16 @@ the top level.
      - Minor
      - No hit is confirmed on a pass with zero coefficients.
      - ``clear_while_frozen``
+   * - T9
+     - A channel enabled ahead of its echo tracks ERLE on near-end noise
+       alone. A single tracking sample in which the echo estimate cancels
+       part of a small noise sample reads 6 dB, and the channel is trained.
+       At an ERL of 6 dB the echo then passes the Geigel test against a
+       small echo estimate and keeps the channel in confirmed double talk. In
+       ``dtd_clipped_silent_far`` without its early clear, the narrowband
+       channel (32 taps, 1.5 ms delay) read 0.6 dB ERLE over the 100 ms
+       before the clipping, against 33.4 dB with the fix.
+     - Serious
+     - The ERLE peak counts only from the 2^TRACK-th tracking sample after
+       the clearing pass.
+     - ``dtd_clipped_silent_far`` (no early clear), ``dtd_fresh_delay``
