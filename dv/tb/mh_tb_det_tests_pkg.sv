@@ -198,7 +198,7 @@ package mh_tb_det_tests_pkg;
       end
     endtask
 
-    // Sleep to the quiet end of the frame, after every detector event of the frame
+    // Sleep to the quiet end of the frame
     task frame_end(int reads);
       longint target;
       target = env.next_t0() - 40 - 4 * reads - quiet_reserve;
@@ -787,12 +787,29 @@ package mh_tb_det_tests_pkg;
 
   // Full-scale clipped Sin under far-end silence writes nothing and declares nothing
   class mh_tb_test_dtd_clipped_silent_far extends mh_tb_det_test;
-    localparam int Settle = 80;
     int converge;
     int silent;
 
     function new();
       super.new("dtd_clipped_silent_far");
+    endfunction
+
+    // The smoothed Sin power of the loud near end decays slowly, so the detector confirms
+    // Geigel hits on the echo of the returning far end until it has
+    function void report_false_talk(int channel, int first);
+      int last;
+      int flagged;
+      last = -1;
+      flagged = 0;
+      for (int n = first; n < first + samples_of(channel, 500.0) && n < watch.count(channel); n++) begin
+        if (watch.samples[channel][n].dt) begin
+          last = n;
+          flagged++;
+        end
+      end
+      note($sformatf(
+           "channel %0d: false double talk in the first far-end burst after the loud near end lasts %.1f ms (%0d samples flagged)",
+           channel, (last < 0) ? 0.0 : ms_of(channel, last - first + 1), flagged));
     endfunction
 
     virtual function void configure();
@@ -820,6 +837,7 @@ package mh_tb_det_tests_pkg;
       int clipped[3];
       int wrong_sout[3];
       int stray[3];
+      int return_sample[3];
       shortint held_model_erle;
 
       if (!require_sizes(8, 64, 32, 64)) return;
@@ -831,16 +849,8 @@ package mh_tb_det_tests_pkg;
       plant_channel(2, FarWhite, 6.0, 1.5, -100.0);
       start(0);
 
-      // Clear the channels again once the echo has reached Sin. The restart clear tracks
-      // ERLE on the noise ahead of the pure delay and marks the channels trained at once,
-      // after which the echo at ERL 6 dB keeps channel 2 in confirmed double talk.
-      run_frames(Settle, "echo reaching Sin");
-      write(`MH_REG_CH_CLEAR, 32'h07);
-      run_frames(converge - Settle, "converging");
+      run_frames(converge, "converging from enable");
       check_quiet("converged");
-      frame_end(2);
-      read(`MH_REG_EPC_COUNT, epc_before);
-      read(`MH_REG_DIVERGE_COUNT, diverge_before);
 
       for (int c = 0; c < 3; c++) begin
         note($sformatf("channel %0d converged: ERLE %.1f dB over 100 ms, %.1f dB over the last 30 ms",
@@ -853,6 +863,13 @@ package mh_tb_det_tests_pkg;
         plant.set_near_kind(NearClipped);
         start_sample[c] = watch.count(c);
       end
+
+      // Read the counters once the events of the last frame before the silence are posted.
+      // The frame in progress was sent before the change, and its events reach the registers
+      // at the second strobe from now.
+      wait_frames(2);
+      read(`MH_REG_EPC_COUNT, epc_before);
+      read(`MH_REG_DIVERGE_COUNT, diverge_before);
 
       // Once FAR_ACTIVE drops, CH_L1 and CH_ERLE hold and DOUBLE_TALK stays clear
       inactive = 1'b0;
@@ -910,7 +927,7 @@ package mh_tb_det_tests_pkg;
         check(watch.held_changes(c, start_sample[c], watch.count(c)) == 0, $sformatf(
               "channel %0d: coefficients changed in a held pass", c));
       end
-      frame_end(2);
+      wait_frames(1);
       read(`MH_REG_EPC_COUNT, value);
       check(value == epc_before, $sformatf("EPC_COUNT moved from %0d to %0d under far-end silence",
                                            epc_before, value));
@@ -922,12 +939,14 @@ package mh_tb_det_tests_pkg;
         plant = plant_of(c);
         plant.set_near_kind(NearNone);
         plant.set_far_kind(FarWhite);
+        return_sample[c] = watch.count(c) + (wideband[c] ? 2 : 1);
       end
       run_frames(800, "far end back");
       check_quiet("end");
       for (int c = 0; c < 3; c++) begin
         note($sformatf("channel %0d: ERLE %.1f dB over the last 50 ms with the far end back", c,
                        last_erle(c, 5)));
+        report_false_talk(c, return_sample[c]);
         check(last_erle(c, 5) >= Reconverged, $sformatf(
               "channel %0d lost its coefficients under the clipped near end", c));
       end
@@ -973,8 +992,6 @@ package mh_tb_det_tests_pkg;
       start(0);
       run_frames(converge, "converging");
       check_quiet("converged");
-      frame_end(1);
-      read(`MH_REG_DIVERGE_COUNT, diverge_before);
 
       // The traffic for the coming frame is already placed, so the gap starts one frame later
       env.traffic.drop_sin = 32'h03;
@@ -982,7 +999,11 @@ package mh_tb_det_tests_pkg;
         gap_start[c] = watch.count(c) + (wideband[c] ? 2 : 1);
         gap_window[c] = watch.windows(c);
       end
-      run_frames(gap, "Sin beats missing");
+
+      // Read the count once the last frame before the gap has posted its events
+      run_frames(2, "Sin beats missing");
+      read(`MH_REG_DIVERGE_COUNT, diverge_before);
+      run_frames(gap - 2, "Sin beats missing");
       env.traffic.drop_sin = 0;
       for (int c = 0; c < 2; c++) gap_end[c] = watch.count(c) + (wideband[c] ? 2 : 1);
       wait_frames(2);
@@ -1020,6 +1041,101 @@ package mh_tb_det_tests_pkg;
       end
       read(`MH_REG_DIVERGE_COUNT, value);
       check(value == diverge_before, "DIVERGE_COUNT moved across the Sin gap");
+    endtask
+  endclass
+
+  // Channels enabled before a 40 ms echo at ERL 6 dB arrives, with quiet and louder near-end
+  // noise, must still reach the ERLE target within 1 s
+  class mh_tb_test_dtd_fresh_delay extends mh_tb_det_test;
+    localparam real ErlDb = 6.0;
+    localparam real DelayMs = 40.0;
+    localparam int TargetWindow = 100;
+    real noise_db[4];
+
+    function new();
+      super.new("dtd_fresh_delay");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = plusarg_int("FRAMES", 9600);
+      set_watchdog(frames + 4);
+    endfunction
+
+    // Longest run of double-talk samples from first on
+    function int longest_double_talk(int channel, int first, int last);
+      int run;
+      int longest;
+      run = 0;
+      longest = 0;
+      for (int n = first; n < last && n < watch.count(channel); n++) begin
+        run = watch.samples[channel][n].dt ? run + 1 : 0;
+        if (run > longest) longest = run;
+      end
+      return longest;
+    endfunction
+
+    // Highest detector ERLE, in dB, over the samples before the echo reaches Sin
+    function real erle_before_echo(int channel);
+      int highest;
+      highest = -32768;
+      for (int n = 0; n < samples_of(channel, DelayMs) && n < watch.count(channel); n++) begin
+        if (watch.samples[channel][n].erle > highest) highest = watch.samples[channel][n].erle;
+      end
+      return real'(highest) / 256.0;
+    endfunction
+
+    virtual task run();
+      int first_target;
+      int first_dt;
+      int second;
+      real worst;
+      real mean;
+
+      if (!require_sizes(4, 1024, 64, 16)) return;
+      wait_reset_done();
+
+      // Channels 0 and 1 narrowband, 2 and 3 wideband, each at both noise levels
+      enable = 32'h0F;
+      wideband = 32'h0C;
+      noise_db = '{50.0, 30.0, 50.0, 30.0};
+      fit_period(enable, wideband);
+      for (int c = 0; c < 4; c++) begin
+        use_plant(c, FarWhite, -15.0, ErlDb, DelayMs, wideband[c], noise_db[c]);
+      end
+      start(0);
+      run_frames(frames + 2, "white noise far end from enable");
+      check_quiet("end");
+
+      // Every window from 1 s on must reach the target
+      for (int c = 0; c < 4; c++) begin
+        if (watch.windows(c) <= TargetWindow) begin
+          fail($sformatf("channel %0d has %0d windows, too few to reach 1 s", c, watch.windows(c)));
+          continue;
+        end
+        worst = watch.lowest(c, TargetWindow, watch.windows(c) - 1);
+        mean = 0.0;
+        for (int w = TargetWindow; w < watch.windows(c); w++) mean += watch.erle_db[c][w];
+        mean = mean / (watch.windows(c) - TargetWindow);
+        first_target = window_reaching(c, 0, ErleTarget);
+        first_dt = -1;
+        for (int n = 0; first_dt < 0 && n < watch.count(c); n++) begin
+          if (watch.samples[c][n].dt) first_dt = n;
+        end
+        second = sample_rate(c);
+        note($sformatf("channel %0d (%s, noise %.0f dB below the far end) ERLE per 10 ms from 1 s, dB:%s",
+                       c, wideband[c] ? "wideband" : "narrowband", noise_db[c],
+                       erle_trace(c, TargetWindow, watch.windows(c) - TargetWindow)));
+        note($sformatf(
+             "channel %0d: ERLE after 1 s mean %.1f dB, lowest window %.1f dB, %.0f dB first reached in the window at %0d ms",
+             c, mean, worst, ErleTarget, (first_target < 0) ? -1 : 10 * first_target));
+        note($sformatf(
+             "channel %0d: detector ERLE up to %.1f dB before the echo arrived; %0d double-talk samples in the first second, the first at %.1f ms, longest run %.1f ms",
+             c, erle_before_echo(c), watch.double_talk(c, 0, second),
+             (first_dt < 0) ? -1.0 : ms_of(c, first_dt), ms_of(c, longest_double_talk(c, 0, second))));
+        check(worst >= ErleTarget, $sformatf(
+              "channel %0d ERLE %.1f dB below %.0f dB after 1 s", c, worst, ErleTarget));
+      end
     endtask
   endclass
 
@@ -1469,6 +1585,11 @@ package mh_tb_det_tests_pkg;
       end
       "dtd_clipped_silent_far": begin
         mh_tb_test_dtd_clipped_silent_far test;
+        test = new();
+        return test;
+      end
+      "dtd_fresh_delay": begin
+        mh_tb_test_dtd_fresh_delay test;
         test = new();
         return test;
       end
