@@ -1060,6 +1060,10 @@ The processor keeps, per channel:
    * - ``R[0..6]``
      - 40-bit signed
      - Autocorrelation sums of the current 10 ms block
+   * - ``S[0..6]``, ``shaped``
+     - 24-bit signed, 1 bit
+     - Smoothed autocorrelation of the background, with ``S[0]`` in
+       ``[2^22, 2^23)``, and whether it holds a value
    * - ``count``
      - 8-bit unsigned
      - Qualifying samples of the current block, saturating at 255
@@ -1183,23 +1187,32 @@ phase of frame k is ``k mod 80``. The 10 ms block of channel c closes at the
 channel's first record in every frame whose phase is c. That record hands the
 block to the refit and starts the next block, so at most one channel refits per
 frame, and the blocks of a channel are 80 frames long. The refit runs in the
-background. A block with enough qualifying samples installs ``a[1..6]`` and
-``g`` and sets ``fit``, and a block with too few changes nothing. The new fit is used from the channel's
-first record after the next accepted strobe, whatever the time at which the
-refit finishes.
+background. A block with enough qualifying samples is folded into the channel's
+smoothed autocorrelation ``S``, and a new fit is computed from ``S`` and
+installed with the level of ``bg``. A block with too few qualifying samples
+changes nothing. The new fit is used from the channel's first record after the
+next accepted strobe, whatever the time at which the refit finishes.
+
+The shape is taken from the average rather than from the block alone, because
+one block of 80 to 160 samples estimates each normalized lag with a standard
+deviation of about 0.1. The average has a time constant of 8 qualifying blocks.
 
 The refit of a block with R, count and bg does::
 
-    if count < max(MIN_QUALIFY, 1):   keep the previous fit and stop
+    if count < max(MIN_QUALIFY, 1):   keep the previous fit and S, and stop
     flat = 0
 
-    # normalize (R[0] = 0 gives a flat filter)
-    if R[0] = 0:  flat = 1, skip to the gain
-    j    = MSB index of R[0]
-    r[i] = R[i] >>> (j - 22) if j >= 22, else R[i] << (22 - j)     i = 0 .. 6
-    r[0] = r[0] + (r[0] >> 9)
+    # normalize the block and fold it into S (R[0] = 0 leaves S unchanged)
+    if R[0] > 0:
+        j      = MSB index of R[0]
+        r[i]   = R[i] >>> (j - 22) if j >= 22, else R[i] << (22 - j)    i = 0 .. 6
+        S[i]   = S[i] + ((r[i] - S[i]) >>> 3) if shaped, else r[i]     i = 0 .. 6
+        shaped = 1
 
-    # Levinson-Durbin
+    # Levinson-Durbin on S (flat while S holds no value)
+    if not shaped:  flat = 1, skip to the gain
+    r[i] = S[i]                                                         i = 0 .. 6
+    r[0] = r[0] + (r[0] >> 9)
     E = r[0], rho = 65536, a[1..6] = 0
     for m = 1 .. 6:
         acc     = r[m] + ((sum of a[i] * r[m-i] for i = 1 .. m-1) + 2^14) >>> 15
@@ -1219,16 +1232,24 @@ The refit of a block with R, count and bg does::
     install a[1..6] and g, fit = 1
 
 ``recip`` is the shared reciprocal of Step scalars, reached through the
-low-priority port, and ``isqrt`` is the integer square root (floor). ``kq`` is
-the reflection coefficient in Q1.15, ``rho`` is the prediction error power
-relative to ``r[0]`` in Q0.16, and ``acc`` is below 2^31 in magnitude. The
-guard on ``kq`` keeps the all-pole filter stable, because every reflection
-coefficient of an accepted fit has a magnitude below one. A block with R[0] = 0
-or with a rejected reflection coefficient still sets the level, with a flat
-filter, so a background that falls to silence is followed. A block with too
-few qualifying samples keeps the previous fit. A fresh channel has ``g = 0``, a
-flat filter and ``fit`` clear, and its gate stays open until its first refit,
-so the residual passes rather than silence.
+low-priority port, and ``isqrt`` is the integer square root (floor).
+``r[i] - S[i]`` is a 25-bit signed difference and ``>>> 3`` floors it, so
+every ``S[i]`` stays between its old value and ``r[i]``, and ``S[0]`` stays in
+``[2^22, 2^23)``. ``kq`` is the reflection coefficient in Q1.15, ``rho`` is the
+prediction error power relative to ``r[0]`` in Q0.16, and ``acc`` is below
+2^31 in magnitude. The guard on ``kq`` keeps the all-pole filter stable,
+because every reflection coefficient of an accepted fit has a magnitude below
+one. A rejected reflection coefficient gives a flat filter, and the level
+still comes from ``bg``. A block with R[0] = 0 is refit from the unchanged
+``S``, or with a flat filter while ``shaped`` is clear, so a background that
+falls to silence is still followed. A fresh channel has ``g = 0``, a flat
+filter, ``fit`` and ``shaped`` clear, and its gate stays open until its first
+refit, so the residual passes rather than silence. Its first block with enough
+qualifying samples and R[0] > 0 starts the average.
+
+The refit updates ``S`` and ``shaped`` when it runs, not at the next strobe.
+A restart of the channel discards a refit that is in progress or waiting for
+its strobe, and the channel starts again with ``shaped`` clear.
 
 The level follows from the uniform excitation u, whose variance is 2^30/3.
 The excitation x then has the power ``bg * rho / 64``, and the all-pole filter
@@ -1276,6 +1297,30 @@ to its Sout. Counted from the cycle of ``rec_taken``, with ``f``, ``t_d`` and
      - ``max(43, f + 27, t_d + 10, t_t + 10)``
    * - ``nlp_idle`` high again
      - 12 cycles after ``sout_wr_valid``
+
+The refit bound follows from the design. The refit is requested in cycle 10
+and, with every reciprocal request taken at once, finishes within 233 cycles
+of its request:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Refit step
+     - Cycles
+   * - Check the block, normalize it and update ``S``
+     - 19
+   * - Levinson-Durbin order 1
+     - 29
+   * - Levinson-Durbin order m, for m = 2 .. 6
+     - 28 + m, 160 in all
+   * - Excitation gain and square root
+     - 25
+
+Each order waits 14 cycles for its reciprocal, so the reciprocal latency
+dominates the order. The step computation never holds the reciprocal in two
+consecutive cycles (see Reciprocal ports), so each of the six requests waits at
+most one cycle. A refit therefore finishes no more than 10 + 233 + 6 = 249
+cycles after the record that closed it.
 
 Every closing record starts a refit, also for a block with too few qualifying
 samples. A refit that installs a fit is held until the next accepted strobe,
@@ -1994,6 +2039,9 @@ priority. The low-priority port serves the comfort-noise refit:
 ``lp_recip_req`` and ``lp_recip_in`` (48 bits) request a reciprocal.
 ``lp_recip_ready`` is high in every cycle in which the step computation does not
 use the reciprocal, and a request is taken in a cycle in which both are high.
+The step computation uses the reciprocal in two single cycles of every record,
+at least 16 cycles apart, so ``lp_recip_ready`` is never low in two consecutive cycles
+outside reset.
 ``lp_recip_valid`` pulses 12 cycles after the take with ``lp_recip_mant``
 (16 bits) and ``lp_recip_exp`` (6 bits), in the order the requests were taken.
 
@@ -2098,6 +2146,75 @@ before it answers the channel's next job.
      - regs
      - ``{fit, gate}`` of the record (2 bits), in the cycle of
        ``sout_wr_valid``
+
+Refit engine ports
+~~~~~~~~~~~~~~~~~~
+
+``mh_nlp`` contains the refit engine ``mh_nlp_refit`` (parameter
+``NUM_CHANNELS``), which has its own testbench. The engine holds ``S`` of
+every channel in its own RAM, and ``mh_nlp`` holds the ``shaped`` flags. Besides
+``clk``, ``rst_n`` and the low-priority reciprocal port, it has:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``start``
+     - in
+     - 1
+     - Request of a refit, only while ``busy`` is low
+   * - ``start_channel``
+     - in
+     - 5
+     - Channel of the block
+   * - ``start_acf``
+     - in
+     - 280
+     - ``R[0..6]``, 40 bits each, ``R[0]`` in the low bits
+   * - ``start_count``, ``start_bg``
+     - in
+     - 8, 37
+     - ``count`` and ``bg`` of the block
+   * - ``start_min_qualify``
+     - in
+     - 16
+     - MIN_QUALIFY
+   * - ``start_shaped``
+     - in
+     - 1
+     - ``shaped`` of the channel before the refit
+   * - ``busy``
+     - out
+     - 1
+     - High from the cycle after ``start`` to the cycle of ``done``
+   * - ``done``
+     - out
+     - 1
+     - One-cycle pulse at the end of every refit
+   * - ``done_channel``
+     - out
+     - 5
+     - ``start_channel`` of the refit
+   * - ``done_ok``
+     - out
+     - 1
+     - The refit installs a fit (every outcome except too few samples)
+   * - ``done_coef``, ``done_gain``
+     - out
+     - 126, 19
+     - ``a[1..6]``, 21 bits each, ``a[1]`` in the low bits, and ``g``
+   * - ``done_shaped``
+     - out
+     - 1
+     - ``shaped`` of the channel after the refit
+
+The engine reads ``S`` of the channel only when ``start_shaped`` is set, so
+the RAM needs no initial value. With every reciprocal request taken at once,
+``done`` comes 233 cycles after ``start`` for a fit with six orders, and each
+cycle in which a request waits for ``lp_recip_ready`` adds one cycle.
 
 RAM wrapper
 ~~~~~~~~~~~
