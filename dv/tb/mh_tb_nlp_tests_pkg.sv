@@ -18,6 +18,7 @@ package mh_tb_nlp_tests_pkg;
   localparam real ToneLevelBound = 6.0;
   localparam int MinNoiseSamples = 1000;
   localparam int WeightUnity = 65536;
+  localparam int ImpulseLength = 4096;
 
   // Follows every Sout beat with the model's processor state and the plant's sample
   class mh_tb_cng_observer extends mh_tb_observer;
@@ -63,10 +64,26 @@ package mh_tb_nlp_tests_pkg;
     longint sin_from[MaxChannels];
     longint fit_from_frame[MaxChannels];
 
+    // Refits closed while measuring, and the fits that the comfort noise played
+    mh_ref_nlp models[MaxChannels];
+    bit print_refits;
+    longint block_fits[MaxChannels];
+    real block_lag[MaxChannels][3];
+    real block_lag_square[MaxChannels][3];
+    real fit_lag[MaxChannels][3];
+    real fit_lag_square[MaxChannels][3];
+    longint cached_install[MaxChannels];
+    real playing_fit_lag[MaxChannels][3];
+    real expected_lag[MaxChannels][3];
+    longint expected_count[MaxChannels];
+    longint fits_played[MaxChannels];
+    longint played_install[MaxChannels];
+
     function new(mh_tb_traffic traffic, mh_tb_log log);
       this.traffic = traffic;
       this.log = log;
       measuring = 1'b0;
+      print_refits = $test$plusargs("REFITS");
       for (int c = 0; c < MaxChannels; c++) begin
         attack[c] = 16'h0200;
         release_step[c] = 16'h0800;
@@ -98,11 +115,117 @@ package mh_tb_nlp_tests_pkg;
         noise_at_reversal[c] = 1'b0;
         sin_from[c] = -1;
         fit_from_frame[c] = -1;
+        models[c] = null;
+        block_fits[c] = 0;
+        for (int k = 0; k < 3; k++) begin
+          block_lag[c][k] = 0.0;
+          block_lag_square[c][k] = 0.0;
+          fit_lag[c][k] = 0.0;
+          fit_lag_square[c][k] = 0.0;
+          playing_fit_lag[c][k] = 0.0;
+          expected_lag[c][k] = 0.0;
+        end
+        cached_install[c] = -1;
+        expected_count[c] = 0;
+        fits_played[c] = 0;
+        played_install[c] = -1;
       end
+    endfunction
+
+    // Normalized lags 1 and 2 of the all-pole filter of a fit, from its impulse response
+    function void lags_of_fit(int a[Order], output real lag[3]);
+      real response[Order+1];
+      real value;
+      real power[3];
+      foreach (response[i]) response[i] = 0.0;
+      power = '{0.0, 0.0, 0.0};
+      for (int n = 0; n < ImpulseLength; n++) begin
+        value = (n == 0) ? 1.0 : 0.0;
+        for (int i = 1; i <= Order; i++) value -= real'(a[i-1]) / 32768.0 * response[i];
+        for (int i = Order; i > 1; i--) response[i] = response[i-1];
+        response[1] = value;
+        power[0] += value * value;
+        power[1] += value * response[2];
+        power[2] += value * response[3];
+      end
+      lag[0] = 1.0;
+      lag[1] = power[1] / power[0];
+      lag[2] = power[2] / power[0];
+    endfunction
+
+    // Log the block and the fit of every accepted refit
+    function void log_refit(int channel);
+      mh_ref_nlp_refit_t refit;
+      real lag[3];
+      real value;
+      refit = models[channel].last_refit;
+      if (refit.outcome != FitAccepted || refit.block[0] <= 0) return;
+      lags_of_fit(refit.a, lag);
+      block_fits[channel]++;
+      for (int k = 1; k <= 2; k++) begin
+        value = real'(refit.block[k]) / real'(refit.block[0]);
+        block_lag[channel][k] += value;
+        block_lag_square[channel][k] += value * value;
+        fit_lag[channel][k] += lag[k];
+        fit_lag_square[channel][k] += lag[k] * lag[k];
+      end
+      if (print_refits) begin
+        log.note($sformatf(
+            "channel %0d refit at frame %0d: count %0d, block lags %.3f %.3f, fit lags %.3f %.3f",
+            channel, refit.frame, refit.count, real'(refit.block[1]) / real'(refit.block[0]),
+            real'(refit.block[2]) / real'(refit.block[0]), lag[1], lag[2]));
+      end
+    endfunction
+
+    // Track which fit each comfort-noise sample comes from
+    function void follow_fit(int channel, mh_ref_result_t result);
+      mh_ref_nlp model;
+      model = models[channel];
+      if (model.installs != cached_install[channel]) begin
+        lags_of_fit(model.a, playing_fit_lag[channel]);
+        cached_install[channel] = model.installs;
+      end
+      if (!playing(result)) return;
+      if (played_install[channel] != model.installs) begin
+        fits_played[channel]++;
+        played_install[channel] = model.installs;
+      end
+      for (int k = 1; k <= 2; k++) expected_lag[channel][k] += playing_fit_lag[channel][k];
+      expected_count[channel]++;
     endfunction
 
     virtual function void processed(int channel, int subframe, mh_ref_result_t result);
       pending[channel].push_back(result);
+      if (!measuring || models[channel] == null) return;
+      if (result.nlp.closed) log_refit(channel);
+      follow_fit(channel, result);
+    endfunction
+
+    function real spread(real sum, real square, longint count);
+      real mean;
+      if (count < 2) return 0.0;
+      mean = sum / real'(count);
+      return $sqrt((square - real'(count) * mean * mean) / real'(count - 1));
+    endfunction
+
+    // Mean and spread of the refits and the lags the played fits predict
+    function string refit_figures(int channel);
+      longint n;
+      n = block_fits[channel];
+      if (n == 0 || expected_count[channel] == 0) return "no accepted refit while measuring";
+      return $sformatf({"%0d accepted refits, block lag 1 %.3f (spread %.3f), lag 2 %.3f (spread %.3f), ",
+                        "fit lag 1 %.3f (spread %.3f), lag 2 %.3f (spread %.3f); ",
+                        "comfort noise drew on %0d fits, whose lags predict %.3f %.3f"},
+                       n, block_lag[channel][1] / n,
+                       spread(block_lag[channel][1], block_lag_square[channel][1], n),
+                       block_lag[channel][2] / n,
+                       spread(block_lag[channel][2], block_lag_square[channel][2], n),
+                       fit_lag[channel][1] / n,
+                       spread(fit_lag[channel][1], fit_lag_square[channel][1], n),
+                       fit_lag[channel][2] / n,
+                       spread(fit_lag[channel][2], fit_lag_square[channel][2], n),
+                       fits_played[channel], expected_lag[channel][1] / expected_count[channel],
+                       expected_lag[channel][2] / expected_count[channel]);
     endfunction
 
     function bit playing(mh_ref_result_t result);
@@ -270,6 +393,7 @@ package mh_tb_nlp_tests_pkg;
     function void observe();
       env.traffic.keep_samples = 1'b1;
       cng = new(env.traffic, env.log);
+      for (int c = 0; c < env.num_channels; c++) cng.models[c] = model_of(c);
       env.frame.observer = cng;
     endfunction
 
@@ -291,6 +415,7 @@ package mh_tb_nlp_tests_pkg;
            "channel %0d refits: skipped %0d, R[0] zero %0d, rejected %0d, accepted %0d, installed %0d",
            channel, nlp.refits[FitSkipped], nlp.refits[FitZero], nlp.refits[FitRejected],
            nlp.refits[FitAccepted], nlp.installs));
+      note($sformatf("channel %0d: %s", channel, cng.refit_figures(channel)));
     endfunction
 
     // Level and shape of the comfort noise against the plant's background
