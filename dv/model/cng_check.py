@@ -9,6 +9,7 @@ from scipy.linalg import solve_toeplitz
 from scipy.signal import lfilter
 
 ORDER = 6
+LAGS = ORDER + 1
 OUTCOMES = ("skipped", "zero", "rejected", "accepted")
 
 # Tolerances of the floating-point comparison
@@ -16,6 +17,9 @@ COEF_TOLERANCE = 0.005
 RHO_TOLERANCE_DB = 0.1
 LEVEL_TOLERANCE_DB = 0.5
 WELL_CONDITIONED_RHO = 1.0 / 16.0
+# Each fold floors the normalized block and the step towards it, one unit each at most, and the
+# average forgets 1/8 of its error per fold, so the fixed average stays within 9 units of the float.
+SMOOTHED_TOLERANCE = 9.0
 LEVEL_MIN_GAIN = 64
 IMPULSE_LENGTH = 16384
 
@@ -54,15 +58,30 @@ def gain(bg, rho):
     return isqrt((3 * bg * rho) >> 18)
 
 
-def refit(block, count, bg, min_qualify):
+def normalize(block):
+    j = msb(block[0])
+    return [(x >> (j - 22)) if j >= 22 else (x << (22 - j)) for x in block]
+
+
+def fold(shaped, smoothed, block):
+    """Smoothed autocorrelation after a block with enough qualifying samples."""
+    if block[0] <= 0:
+        return shaped, list(smoothed)
+    r = normalize(block)
+    if not shaped:
+        return 1, r
+    return 1, [s + ((x - s) >> 3) for s, x in zip(smoothed, r)]
+
+
+def refit(block, count, bg, min_qualify, shaped, smoothed):
     """Fixed-point refit, written again from the specification's pseudo-code."""
     flat = [0] * ORDER
     if count < max(min_qualify, 1):
-        return "skipped", None, 0, 0, 0
-    if block[0] <= 0:
-        return "zero", flat, gain(bg, 65536), 65536, 0
-    j = msb(block[0])
-    r = [(x >> (j - 22)) if j >= 22 else (x << (22 - j)) for x in block]
+        return "skipped", None, 0, 0, 0, shaped, list(smoothed)
+    shaped, smoothed = fold(shaped, smoothed, block)
+    if not shaped:
+        return "zero", flat, gain(bg, 65536), 65536, 0, shaped, smoothed
+    r = list(smoothed)
     r[0] += r[0] >> 9
     energy = r[0]
     rho = 65536
@@ -73,7 +92,7 @@ def refit(block, count, bg, min_qualify):
         rr, kk = recip(energy)
         kq = -((acc * rr + (1 << kk)) >> (kk + 1))
         if kq <= -32768 or kq >= 32768:
-            return "rejected", flat, gain(bg, 65536), 65536, m
+            return "rejected", flat, gain(bg, 65536), 65536, m, shaped, smoothed
         old = list(a)
         for i in range(1, m):
             a[i] = sat21(old[i] + ((kq * old[m - i] + (1 << 14)) >> 15))
@@ -81,12 +100,22 @@ def refit(block, count, bg, min_qualify):
         f = ((1 << 30) - kq * kq) >> 14
         energy = (energy * f) >> 16
         rho = (rho * f) >> 16
-    return "accepted", a[1:], gain(bg, rho), rho, 0
+    return "accepted", a[1:], gain(bg, rho), rho, 0, shaped, smoothed
 
 
-def float_fit(block):
-    """Levinson-Durbin in floating point on the same autocorrelations and lag window."""
-    r = np.array(block, dtype=float) / float(block[0])
+def float_fold(average, block):
+    """The same average in floating point, on the blocks scaled by the same powers of two."""
+    if block[0] <= 0:
+        return average
+    scaled = np.array(block, dtype=float) * 2.0 ** (22 - msb(block[0]))
+    if average is None:
+        return scaled
+    return average + (scaled - average) / 8.0
+
+
+def float_fit(average):
+    """Levinson-Durbin in floating point on the same average and lag window."""
+    r = np.array(average, dtype=float) / float(average[0])
     r[0] *= 1.0 + 2.0 ** -9
     a = solve_toeplitz((r[:ORDER], r[:ORDER]), -r[1:ORDER + 1])
     error = r[0] + float(np.dot(a, r[1:ORDER + 1]))
@@ -109,26 +138,53 @@ def db(value):
 
 def check_file(path, stats):
     failures = 0
+    chains = {}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = [int(x) for x in line.split()]
-            if len(fields) != 5 + (ORDER + 1) + 2 + ORDER + 2:
+            if len(fields) != 5 + LAGS + 1 + LAGS + 2 + ORDER + 2 + 1 + LAGS:
                 print(f"{path}:{number}: malformed line")
                 failures += 1
                 continue
             channel, frame, count, bg, min_qualify = fields[0:5]
             block = fields[5:12]
-            outcome = OUTCOMES[fields[12]]
-            step = fields[13]
-            a_model = fields[14:20]
-            g_model, rho_model = fields[20:22]
+            shaped_before = fields[12]
+            smoothed_before = fields[13:20]
+            outcome = OUTCOMES[fields[20]]
+            step = fields[21]
+            a_model = fields[22:28]
+            g_model, rho_model = fields[28:30]
+            shaped_model = fields[30]
+            smoothed_model = fields[31:38]
             where = f"{path}:{number} channel {channel} frame {frame}"
             stats[outcome] += 1
 
+            # The average carries over from the channel's last refit unless a restart cleared it
+            fixed_chain, float_chain = chains.get(channel, (None, None))
+            if not shaped_before:
+                fixed_chain, float_chain = None, None
+            elif fixed_chain is not None and fixed_chain != smoothed_before:
+                print(f"{where}: average before the refit {smoothed_before}, "
+                      f"after the last refit {fixed_chain}")
+                failures += 1
+            elif fixed_chain is None:
+                print(f"{where}: average marked shaped with no refit before it")
+                failures += 1
+                float_chain = np.array(smoothed_before, dtype=float)
+
             # Bit-exact agreement with the second implementation
-            result, a_fixed, g_fixed, rho_fixed, fail_step = refit(block, count, bg, min_qualify)
+            result, a_fixed, g_fixed, rho_fixed, fail_step, shaped, smoothed = refit(
+                block, count, bg, min_qualify, shaped_before, smoothed_before)
+            if result != "skipped":
+                float_chain = float_fold(float_chain, block)
+            chains[channel] = (smoothed if shaped else None, float_chain)
             if result != outcome or fail_step != step:
                 print(f"{where}: model says {outcome} at step {step}, check says {result} at {fail_step}")
+                failures += 1
+                continue
+            if shaped != shaped_model or smoothed != smoothed_model:
+                print(f"{where}: model average {shaped_model} {smoothed_model}, "
+                      f"check {shaped} {smoothed}")
                 failures += 1
                 continue
             if result == "skipped":
@@ -138,6 +194,14 @@ def check_file(path, stats):
                       f"check {a_fixed} g {g_fixed} rho {rho_fixed}")
                 failures += 1
                 continue
+
+            # Fixed average against the float one
+            if float_chain is not None:
+                drift = float(np.max(np.abs(np.array(smoothed, dtype=float) - float_chain)))
+                stats["worst_smoothed"] = max(stats["worst_smoothed"], drift)
+                if drift > SMOOTHED_TOLERANCE:
+                    print(f"{where}: fixed average differs from floating point by {drift:.1f}")
+                    failures += 1
             if result != "accepted":
                 continue
 
@@ -147,8 +211,8 @@ def check_file(path, stats):
                 print(f"{where}: accepted fit has a pole at radius {np.max(np.abs(roots)):.6f}")
                 failures += 1
 
-            # Floating-point Levinson-Durbin on the same block
-            a_float, rho_float = float_fit(block)
+            # Floating-point Levinson-Durbin on the float average
+            a_float, rho_float = float_fit(float_chain)
             coef_error = float(np.max(np.abs(np.array(a_fixed) / 32768.0 - a_float)))
             rho_error = abs(db(max(rho_fixed, 1) / 65536.0) - db(rho_float))
             if rho_float >= WELL_CONDITIONED_RHO:
@@ -180,7 +244,7 @@ def main():
 
     stats = {name: 0 for name in OUTCOMES}
     stats.update(compared=0, ill_conditioned=0, levels=0, worst_coef=0.0, worst_rho=0.0,
-                 worst_level=0.0)
+                 worst_level=0.0, worst_smoothed=0.0)
 
     failures = 0
     for path in args.dumps:
@@ -191,6 +255,8 @@ def main():
     print(f"cng_check: {stats['compared']} well-conditioned fits against floating point, "
           f"largest coefficient difference {stats['worst_coef']:.4f} (limit {COEF_TOLERANCE}), "
           f"largest rho difference {stats['worst_rho']:.3f} dB (limit {RHO_TOLERANCE_DB})")
+    print(f"cng_check: fixed average within {stats['worst_smoothed']:.2f} of floating point "
+          f"(limit {SMOOTHED_TOLERANCE:.0f})")
     print(f"cng_check: {stats['ill_conditioned']} ill-conditioned fits checked for stability only")
     print(f"cng_check: {stats['levels']} comfort-noise levels, largest error "
           f"{stats['worst_level']:.3f} dB (limit {LEVEL_TOLERANCE_DB})")

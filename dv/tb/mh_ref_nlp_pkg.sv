@@ -13,7 +13,8 @@ package mh_ref_nlp_pkg;
   localparam longint NoiseMax = 64'sd32767;
   localparam longint NoiseMin = -64'sd32768;
 
-  // Outcome of a refit: too few samples, flat after R[0] = 0 or a rejected step, or fitted
+  // Outcome of a refit: too few samples, flat with no shape yet, flat after a rejected step, or
+  // fitted
   localparam int FitSkipped = 0;
   localparam int FitZero = 1;
   localparam int FitRejected = 2;
@@ -62,6 +63,10 @@ package mh_ref_nlp_pkg;
     int count;
     longint unsigned bg;
     int min_qualify;
+    bit shaped_before;
+    longint smoothed_before[Order+1];
+    bit shaped;
+    longint smoothed[Order+1];
     int outcome;
     int failed_step;
     longint r[Order+1];
@@ -118,10 +123,11 @@ package mh_ref_nlp_pkg;
     fit.g = int'(mh_ref_isqrt((3 * (fit.bg & PowerMask) * rho) >> 18));
   endfunction
 
-  // Refit of one closed block
+  // Refit of one closed block from shaped_before and smoothed_before
   function automatic void mh_ref_nlp_refit(ref mh_ref_nlp_refit_t fit, input int min_qualify,
                                            input mh_ref_nlp_recip reciprocal);
     int j;
+    longint normalized;
     longint r[Order+1];
     longint a[Order+1];
     longint previous[Order+1];
@@ -140,23 +146,35 @@ package mh_ref_nlp_pkg;
     fit.g = 0;
     fit.rho = 0;
     foreach (fit.r[i]) fit.r[i] = 0;
+    fit.shaped = fit.shaped_before;
+    foreach (fit.smoothed[i]) fit.smoothed[i] = fit.smoothed_before[i];
 
-    // Skip a thin block, and give a silent one a flat filter
+    // Skip a thin block
     if (fit.count < ((min_qualify > 1) ? min_qualify : 1)) begin
       fit.outcome = FitSkipped;
       return;
     end
-    if (fit.block[0] <= 0) begin
+
+    // Normalize the block to 23 bits and fold it into the average
+    if (fit.block[0] > 0) begin
+      j = mh_ref_nlp_msb(longint'(fit.block[0]));
+      for (int i = 0; i <= Order; i++) begin
+        normalized = (j >= 22) ? (fit.block[i] >>> (j - 22)) : (fit.block[i] <<< (22 - j));
+        if (fit.shaped) fit.smoothed[i] += (normalized - fit.smoothed[i]) >>> 3;
+        else fit.smoothed[i] = normalized;
+      end
+      fit.shaped = 1'b1;
+    end
+
+    // Keep a flat filter while the average is empty
+    if (!fit.shaped) begin
       fit.outcome = FitZero;
       mh_ref_nlp_gain(fit, Unity);
       return;
     end
 
-    // Normalize to 23 bits and load the diagonal
-    j = mh_ref_nlp_msb(longint'(fit.block[0]));
-    for (int i = 0; i <= Order; i++) begin
-      r[i] = (j >= 22) ? (fit.block[i] >>> (j - 22)) : (fit.block[i] <<< (22 - j));
-    end
+    // Load the diagonal
+    foreach (r[i]) r[i] = fit.smoothed[i];
     r[0] = r[0] + (r[0] >>> 9);
     foreach (r[i]) fit.r[i] = r[i];
 
@@ -211,6 +229,8 @@ package mh_ref_nlp_pkg;
     bit hq[Order+1];
     longint block[Order+1];
     int count;
+    longint smoothed[Order+1];
+    bit shaped;
 
     // Comfort noise and the fit in effect
     bit [31:0] lfsr;
@@ -296,6 +316,8 @@ package mh_ref_nlp_pkg;
       foreach (hq[i]) hq[i] = 1'b0;
       foreach (block[i]) block[i] = 0;
       count = 0;
+      foreach (smoothed[i]) smoothed[i] = 0;
+      shaped = 1'b0;
       seed = cfg.cng[15:0];
       if (seed == 0) seed = 16'd1;
       lfsr = {11'd0, 5'(channel), seed};
@@ -316,7 +338,11 @@ package mh_ref_nlp_pkg;
       foreach (block[i]) result.block[i] = block[i];
       result.count = count;
       result.bg = bg;
+      result.shaped_before = shaped;
+      foreach (smoothed[i]) result.smoothed_before[i] = smoothed[i];
       mh_ref_nlp_refit(result, int'(cfg.background[31:16]), reciprocal);
+      shaped = result.shaped;
+      foreach (smoothed[i]) smoothed[i] = result.smoothed[i];
       refits[result.outcome]++;
       last_refit = result;
       refit_ran = 1'b1;

@@ -14,6 +14,8 @@ module mh_nlp_tb #(
   localparam longint SoutBudget = 180;
   localparam longint RecordBudget = 200;
   localparam longint RefitBudget = 1000;
+  localparam longint RefitBound = 249;
+  localparam longint StepGap = 16;
   localparam longint FarBudget = 16;
   localparam longint ResultBudget = 120;
   localparam integer RecipLatency = 12;
@@ -216,11 +218,13 @@ module mh_nlp_tb #(
   // Refit tracking
   longint close_cycle;
   bit refit_watch;
+  longint refit_limit;
   longint last_taken;
 
   // Reciprocal pipeline
   int ready_policy;
   int ready_low;
+  longint step_use[$];
   longint recip_due[$];
   bit [15:0] recip_mant[$];
   bit [5:0] recip_exp[$];
@@ -247,6 +251,10 @@ module mh_nlp_tb #(
   longint busy_cycles = 0;
   longint refit_outcomes[4];
   longint installs = 0;
+  longint refit_folds = 0;
+  longint refit_starts = 0;
+  longint refit_average_only = 0;
+  longint shaped_restarts = 0;
 
   function automatic bit inputs_complete();
     return far_sent && dtd_sent && tone_sent;
@@ -274,6 +282,7 @@ module mh_nlp_tb #(
     refit_watch = 1'b0;
     last_taken = -1;
     ready_low = 0;
+    step_use.delete();
   endfunction
 
   // Take the record, run the model and schedule the other units' results
@@ -297,9 +306,10 @@ module mh_nlp_tb #(
 
     model[channel].record(flight.in, active_cfg[channel], item.out);
     if (model[channel].refit_ran && item.out.closed) begin
-      refit_outcomes[model[channel].last_refit.outcome]++;
+      count_refit(model[channel].last_refit);
       close_cycle = cycle;
       refit_watch = 1'b1;
+      refit_limit = (ready_policy == ReadyStep) ? RefitBound : RefitBudget;
       if (refit_fd != 0) write_refit(model[channel].last_refit);
     end
     item.channel = channel;
@@ -323,14 +333,26 @@ module mh_nlp_tb #(
       close_same_frame++;
   endfunction
 
+  function automatic void count_refit(mh_ref_nlp_refit_t fit);
+    refit_outcomes[fit.outcome]++;
+    if (fit.outcome == FitSkipped) return;
+    if (fit.block[0] > 0 && fit.shaped_before) refit_folds++;
+    if (fit.block[0] > 0 && !fit.shaped_before) refit_starts++;
+    if (fit.block[0] <= 0 && fit.shaped_before) refit_average_only++;
+  endfunction
+
+  // One line per refit for cng_check: the block, the average before, the fit and the average after
   function automatic void write_refit(mh_ref_nlp_refit_t fit);
     string line;
     line = $sformatf("%0d %0d %0d %0d %0d", fit.channel, fit.frame, fit.count, fit.bg,
                      fit.min_qualify);
     foreach (fit.block[i]) line = {line, $sformatf(" %0d", fit.block[i])};
+    line = {line, $sformatf(" %0d", fit.shaped_before)};
+    foreach (fit.smoothed_before[i]) line = {line, $sformatf(" %0d", fit.smoothed_before[i])};
     line = {line, $sformatf(" %0d %0d", fit.outcome, fit.failed_step)};
     foreach (fit.a[i]) line = {line, $sformatf(" %0d", fit.a[i])};
-    line = {line, $sformatf(" %0d %0d", fit.g, fit.rho)};
+    line = {line, $sformatf(" %0d %0d %0d", fit.g, fit.rho, fit.shaped)};
+    foreach (fit.smoothed[i]) line = {line, $sformatf(" %0d", fit.smoothed[i])};
     $fdisplay(refit_fd, "%s", line);
   endfunction
 
@@ -407,7 +429,7 @@ module mh_nlp_tb #(
           if (!refit_watch) begin
             fail($sformatf("nlp_busy high %0d cycles after rec_taken with no block closed",
                            cycle - last_taken));
-          end else if (cycle - close_cycle > RefitBudget) begin
+          end else if (cycle - close_cycle > refit_limit) begin
             fail($sformatf("refit still busy %0d cycles after the closing record",
                            cycle - close_cycle));
           end
@@ -468,11 +490,16 @@ module mh_nlp_tb #(
         void'(recip_due.pop_front());
       end
 
-      // The step computation takes the reciprocal twice per record
+      // Take the reciprocal away for two single cycles of every record, as the step computation
+      // does. The two fall within 52 cycles of rec_taken, before the next record can be taken.
+      if (rec_taken) begin
+        step_use.push_back(cycle + agent_range(2, 16));
+        step_use.push_back(step_use[$] + agent_range(int'(StepGap), 36));
+      end
+      while (step_use.size() > 0 && step_use[0] <= cycle) void'(step_use.pop_front());
       if (ready_low > 0) ready_low--;
-      else if (rec_taken && agent_range(0, 1) == 0) ready_low = 2;
       else if (ready_policy == ReadyRandom && agent_range(0, 9) < 3) ready_low = agent_range(1, 3);
-      lp_recip_ready <= (ready_low == 0);
+      lp_recip_ready <= (ready_low == 0) && !(step_use.size() > 0 && step_use[0] == cycle + 1);
     end
     cycle <= cycle + 1;
   end
@@ -694,6 +721,7 @@ module mh_nlp_tb #(
       active_cfg[c].background = back;
       active_cfg[c].cng = cng;
       if (restart[c]) begin
+        if (model[c].shaped) shaped_restarts++;
         model[c].restart();
         dtd_freeze[c] <= 1'b0;
         tone_nlp_off[c] <= 1'b0;
@@ -893,6 +921,19 @@ module mh_nlp_tb #(
     next_back = 32'h0040_0008;
     phase_traffic("default settings again", 100 * scale, 8, 0);
 
+    // A background on channel 0 and then silence, so that a block with R[0] = 0 is refit from the
+    // average
+    toggle_permille = 0;
+    enabled[0] = 1'b1;
+    disabled[0] = 1'b0;
+    back_kind[0] = BackColoured;
+    back_level[0] = 300.0;
+    talk[0] = TalkQuiet;
+    talk_left[0] = 400;
+    phase_traffic("background before silence", 180, 8, 0);
+    back_kind[0] = BackSilent;
+    phase_traffic("silence", 180, 8, 0);
+
     // A fast attack and few restarts, so that gated records play fitted noise
     next_ramp = 32'h0800_4000;
     toggle_permille = 1;
@@ -910,9 +951,11 @@ module mh_nlp_tb #(
     $display("ramping %0d, fading %0d, qualified %0d, close then subframe 1 in a frame %0d",
              records_ramping, records_fading, records_qualified, close_same_frame);
     $display("records with fitted comfort noise in Sout %0d", records_noise_heard);
-    $display("refits: skipped %0d, flat after R[0] = 0 %0d, flat after a rejected step %0d, fitted %0d",
+    $display("refits: skipped %0d, flat with no average %0d, flat after a rejected step %0d, fitted %0d",
              refit_outcomes[FitSkipped], refit_outcomes[FitZero], refit_outcomes[FitRejected],
              refit_outcomes[FitAccepted]);
+    $display("averages: %0d started, %0d folds, %0d refits of R[0] = 0 from the average, %0d restarts of a channel with one",
+             refit_starts, refit_folds, refit_average_only, shaped_restarts);
     $display("reciprocals %0d (%0d stalled cycles), restarts %0d, resets %0d, frames %0d",
              recip_requests, recip_stalled, restarts, resets, frames);
     $display("longest rec_taken to Sout %0d cycles, longest refit alone %0d cycles after its record",
@@ -925,7 +968,10 @@ module mh_nlp_tb #(
     if (refit_outcomes[FitAccepted] == 0) fail("no refit succeeded");
     if (records_noise_heard < 100) fail("fitted comfort noise reached Sout in fewer than 100 records");
     if (refit_outcomes[FitSkipped] == 0) fail("no refit was skipped for too few samples");
-    if (refit_outcomes[FitZero] == 0) fail("no block with R[0] = 0 closed");
+    if (refit_outcomes[FitZero] == 0) fail("no block with R[0] = 0 closed on an empty average");
+    if (refit_average_only == 0) fail("no block with R[0] = 0 was refit from the average");
+    if (refit_folds == 0) fail("no block was folded into an average");
+    if (shaped_restarts == 0) fail("no channel with an average was restarted");
     if (recip_requests == 0) fail("the reciprocal port was never used");
     if (expected.size() != 0) fail("Sout writes still expected at the end");
     if (refit_outcomes[FitRejected] == 0)
