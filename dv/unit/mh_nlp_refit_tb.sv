@@ -10,7 +10,9 @@ module mh_nlp_refit_tb;
   localparam int CoefW = 21;
   localparam int GainW = 19;
   localparam int BgW = 37;
+  localparam int Channels = 32;
   localparam int RecipLatency = 12;
+  localparam int FitCycles = 233;
   localparam int DoneLimit = 1000;
   localparam int HangLimit = 4000;
   localparam int MaxErrors = 20;
@@ -44,7 +46,7 @@ module mh_nlp_refit_tb;
   // Refit outcomes
   localparam int OutcomeFit = 0;
   localparam int OutcomeCount = 1;
-  localparam int OutcomeLevel = 2;
+  localparam int OutcomeFlat = 2;
   localparam int OutcomeGuard = 3;
   localparam int Outcomes = 4;
 
@@ -66,12 +68,14 @@ module mh_nlp_refit_tb;
   logic [7:0] start_count;
   logic [36:0] start_bg;
   logic [15:0] start_min_qualify;
+  logic start_shaped;
   wire busy;
   wire done;
   wire [`MH_CH_W-1:0] done_channel;
   wire done_ok;
   wire [125:0] done_coef;
   wire [18:0] done_gain;
+  wire done_shaped;
   wire lp_recip_req;
   wire [`MH_RECIP_IN_W-1:0] lp_recip_in;
   logic lp_recip_ready;
@@ -88,12 +92,14 @@ module mh_nlp_refit_tb;
       .start_count(start_count),
       .start_bg(start_bg),
       .start_min_qualify(start_min_qualify),
+      .start_shaped(start_shaped),
       .busy(busy),
       .done(done),
       .done_channel(done_channel),
       .done_ok(done_ok),
       .done_coef(done_coef),
       .done_gain(done_gain),
+      .done_shaped(done_shaped),
       .lp_recip_req(lp_recip_req),
       .lp_recip_in(lp_recip_in),
       .lp_recip_ready(lp_recip_ready),
@@ -125,6 +131,12 @@ module mh_nlp_refit_tb;
   int back_to_back;
   int resets_in_refit;
   int boundary_hits;
+  int folds;
+  int fresh_starts;
+  int restarted_chains;
+  int flat_from_average;
+  int long_chains;
+  int exact_timings;
   longint stall_cycles;
   longint max_latency;
   real max_coef_error;
@@ -139,8 +151,16 @@ module mh_nlp_refit_tb;
   logic [125:0] got_coef;
   logic [18:0] got_gain;
   logic [`MH_CH_W-1:0] got_channel;
+  logic got_shaped;
   int takes;
+  int waits;
   longint busy_age;
+
+  // Smoothed autocorrelation of every channel, as the engine should hold it
+  bit shaped[Channels];
+  longint smoothed[Channels][Lags];
+  bit chain_physical[Channels];
+  int chain_length[Channels];
 
   function automatic void fail(string message);
     error_count++;
@@ -211,10 +231,12 @@ module mh_nlp_refit_tb;
 
   // Refit pseudo-code, one line of the specification at a time
   function automatic int refit_model(input longint acf[Lags], input int count, input longint bg,
-                                     input int min_qualify, output longint coef[Order],
+                                     input int min_qualify, inout bit shaped_now,
+                                     inout longint average[Lags], output longint coef[Order],
                                      output longint gain, output int guard_order, output int lead,
                                      output longint kq_seen[Order+1]);
     longint r[Lags];
+    longint normalized;
     longint a[Order+1];
     longint previous[Order+1];
     longint energy, rho, sum, acc, mant, kq, factor, radicand;
@@ -230,14 +252,23 @@ module mh_nlp_refit_tb;
     rho = 65536;
     foreach (a[i]) a[i] = 0;
 
-    // Normalize, with R[0] = 0 giving a flat filter
-    if (acf[0] <= 0) begin
-      outcome = OutcomeLevel;
-    end else begin
+    // Normalize and fold into the average, which R[0] = 0 leaves alone
+    if (acf[0] > 0) begin
       lead = msb_index(acf[0]);
       for (int i = 0; i < Lags; i++) begin
-        r[i] = (lead >= 22) ? (acf[i] >>> (lead - 22)) : (acf[i] <<< (22 - lead));
+        normalized = (lead >= 22) ? (acf[i] >>> (lead - 22)) : (acf[i] <<< (22 - lead));
+        average[i] = shaped_now ? average[i] + ((normalized - average[i]) >>> 3) : normalized;
       end
+      shaped_now = 1'b1;
+    end
+
+    // Flat filter until the average holds a block
+    if (!shaped_now) begin
+      outcome = OutcomeFlat;
+    end else begin
+      if (average[0] < (64'sd1 <<< 22) || average[0] >= (64'sd1 <<< 23))
+        fail($sformatf("model: S[0] = %0d outside [2^22, 2^23)", average[0]));
+      r = average;
       r[0]   = r[0] + (r[0] >> 9);
       energy = r[0];
     end
@@ -328,6 +359,7 @@ module mh_nlp_refit_tb;
     int min_qualify;
     int channel;
     bit physical;
+    bit restart;
   endclass
 
   // Accumulate lag products as the processor does, with holes that break lags
@@ -484,9 +516,13 @@ module mh_nlp_refit_tb;
     longint gain;
     longint kq_seen[Order+1];
     int guard_order, lead, outcome;
+    bit fresh;
+    longint average[Lags];
+    fresh = 1'b0;
+    foreach (average[i]) average[i] = 0;
     block.acf[order] = lag_value;
-    outcome = refit_model(block.acf, block.count, block.bg, block.min_qualify, coef, gain,
-                          guard_order, lead, kq_seen);
+    outcome = refit_model(block.acf, block.count, block.bg, block.min_qualify, fresh, average,
+                          coef, gain, guard_order, lead, kq_seen);
     reached = (outcome == OutcomeFit) || (outcome == OutcomeGuard && guard_order >= order);
     return kq_seen[order];
   endfunction
@@ -503,6 +539,7 @@ module mh_nlp_refit_tb;
     found.bg = base.bg;
     found.channel = base.channel;
     found.physical = 1'b0;
+    found.restart = 1'b1;
     found.label = $sformatf("kq = %0d at order %0d", target, order);
     low = -base.acf[0];
     high = base.acf[0];
@@ -593,9 +630,13 @@ module mh_nlp_refit_tb;
       if (start) begin
         start_cycle = cycle;
         takes = 0;
+        waits = 0;
       end
       if (lp_recip_req && lp_recip_ready) takes++;
-      if (lp_recip_req && !lp_recip_ready) stall_cycles++;
+      if (lp_recip_req && !lp_recip_ready) begin
+        stall_cycles++;
+        waits++;
+      end
       busy_age = busy ? busy_age + 1 : 0;
       if (busy_age == HangLimit) begin
         fail($sformatf("engine busy for %0d cycles", HangLimit));
@@ -607,6 +648,7 @@ module mh_nlp_refit_tb;
         got_coef = done_coef;
         got_gain = done_gain;
         got_channel = done_channel;
+        got_shaped = done_shaped;
         done_count++;
       end
     end
@@ -619,7 +661,16 @@ module mh_nlp_refit_tb;
     start_count <= 8'(draw());
     start_bg <= 37'(draw());
     start_min_qualify <= 16'(draw());
+    start_shaped <= 1'(draw());
   endtask
+
+  // Forget the averages, as a restart or a reset of the processor does
+  function automatic void clear_chain(int channel);
+    shaped[channel] = 1'b0;
+    chain_physical[channel] = 1'b1;
+    chain_length[channel] = 0;
+    foreach (smoothed[channel][i]) smoothed[channel][i] = 0;
+  endfunction
 
   task automatic drive_start(Block block);
     logic [279:0] packed_acf;
@@ -630,6 +681,7 @@ module mh_nlp_refit_tb;
     start_count <= block.count[7:0];
     start_bg <= block.bg[BgW-1:0];
     start_min_qualify <= block.min_qualify[15:0];
+    start_shaped <= shaped[block.channel];
   endtask
 
   // Run one refit and compare it with the model
@@ -638,6 +690,9 @@ module mh_nlp_refit_tb;
     longint expected_gain;
     int outcome, guard_order, lead, previous_done, expected_takes;
     bit installs;
+    bit shaped_before;
+    bit shaped_after;
+    longint average[Lags];
     longint latency;
     longint got;
     real float_coef[Order];
@@ -646,11 +701,19 @@ module mh_nlp_refit_tb;
 
     longint kq_seen[Order+1];
 
+    // Restart the channel's average now and then, as a restart of the channel does
+    if (block.restart && shaped[block.channel]) restarted_chains++;
+    if (block.restart) clear_chain(block.channel);
+    shaped_before = shaped[block.channel];
+    shaped_after = shaped_before;
+    average = smoothed[block.channel];
     outcome = refit_model(
         block.acf,
         block.count,
         block.bg,
         block.min_qualify,
+        shaped_after,
+        average,
         expected_coef,
         expected_gain,
         guard_order,
@@ -658,6 +721,15 @@ module mh_nlp_refit_tb;
         kq_seen
     );
     outcome_count[outcome]++;
+    if (outcome != OutcomeCount && block.acf[0] > 0) begin
+      if (shaped_before) folds++;
+      else fresh_starts++;
+      chain_physical[block.channel] = shaped_before ? chain_physical[block.channel] &&
+          block.physical : block.physical;
+      chain_length[block.channel] = shaped_before ? chain_length[block.channel] + 1 : 1;
+      if (chain_length[block.channel] == 16) long_chains++;
+    end
+    if (outcome != OutcomeCount && block.acf[0] <= 0 && shaped_before) flat_from_average++;
     if (outcome == OutcomeGuard) guard_orders[guard_order]++;
     if (lead >= 0 && lead < 22) left_shifts++;
     if (lead == 22) exact_shifts++;
@@ -678,12 +750,26 @@ module mh_nlp_refit_tb;
     start <= 1'b0;
     scramble_inputs();
     wait (done_count != previous_done);
+    shaped[block.channel] = shaped_after;
+    smoothed[block.channel] = average;
 
     // Compare with the model
     latency = done_cycle - start_cycle;
     if (latency > max_latency) max_latency = latency;
     if (latency > DoneLimit)
       fail($sformatf("%s: done %0d cycles after start", block.label, latency));
+    if (outcome == OutcomeFit) begin
+      exact_timings++;
+      if (latency != FitCycles + waits) begin
+        fail($sformatf("%s: six-order fit done %0d cycles after start with %0d waits, expected %0d",
+                       block.label, latency, waits, FitCycles + waits));
+      end
+    end else if (latency > FitCycles + waits) begin
+      fail($sformatf("%s: done %0d cycles after start with %0d waits, above %0d", block.label,
+                     latency, waits, FitCycles + waits));
+    end
+    if (got_shaped != shaped_after)
+      fail($sformatf("%s: done_shaped %0d, expected %0d", block.label, got_shaped, shaped_after));
     if (got_channel != block.channel[`MH_CH_W-1:0])
       fail($sformatf("%s: done_channel %0d, expected %0d", block.label, got_channel, block.channel
            ));
@@ -711,20 +797,20 @@ module mh_nlp_refit_tb;
       end
     end
 
-    // Hold the fit against the float predictor
-    if (outcome == OutcomeFit && block.physical) begin
-      float_model(block.acf, float_coef, float_rho);
+    // Hold the fit against the float predictor on the same average
+    if (outcome == OutcomeFit && chain_physical[block.channel]) begin
+      float_model(average, float_coef, float_rho);
       if (float_rho >= RhoFloor) begin
         float_checked++;
         foreach (fixed_coef[i]) fixed_coef[i] = real'(expected_coef[i]) / 32768.0;
-        error = error_power(block.acf, fixed_coef) / float_rho - 1.0;
+        error = error_power(average, fixed_coef) / float_rho - 1.0;
         if (error > max_power_error) max_power_error = error;
         if (error > PowerTolerance) begin
           fail($sformatf(
                "%s: prediction error power %0.5f against float %0.5f",
                block.label,
                error_power(
-                   block.acf, fixed_coef
+                   average, fixed_coef
                ),
                float_rho
                ));
@@ -774,15 +860,19 @@ module mh_nlp_refit_tb;
     rst_n <= 1'b0;
     repeat (int'(draw_range(1, 3))) @(posedge clk);
     rst_n <= 1'b1;
+    for (int c = 0; c < Channels; c++) clear_chain(c);
     run_block(next, 0);
   endtask
 
   task automatic finish_run();
     $display(
-        "outcomes: fit %0d, count %0d, R[0] %0d, guard %0d (orders 1..6: %0d %0d %0d %0d %0d %0d)",
-        outcome_count[OutcomeFit], outcome_count[OutcomeCount], outcome_count[OutcomeLevel],
+        "outcomes: fit %0d, count %0d, flat %0d, guard %0d (orders 1..6: %0d %0d %0d %0d %0d %0d)",
+        outcome_count[OutcomeFit], outcome_count[OutcomeCount], outcome_count[OutcomeFlat],
         outcome_count[OutcomeGuard], guard_orders[1], guard_orders[2], guard_orders[3],
         guard_orders[4], guard_orders[5], guard_orders[6]);
+    $display({"averages: %0d started, %0d folds, %0d restarted, %0d reached 16 blocks, ",
+              "%0d refits of R[0] = 0 from the average"}, fresh_starts, folds, restarted_chains,
+             long_chains, flat_from_average);
     $display("normalization: left %0d, none %0d, right %0d; g = 0 %0d, g >= 2^18 %0d", left_shifts,
              exact_shifts, right_shifts, gain_zero, gain_large);
     $display("float checks %0d, largest excess error power %0.5f, a error %0.5f, g error %0.5f",
@@ -792,6 +882,7 @@ module mh_nlp_refit_tb;
     $display(
         "longest refit %0d cycles, request stall cycles %0d, back-to-back starts %0d, resets in a refit %0d",
         max_latency, stall_cycles, back_to_back, resets_in_refit);
+    $display("six-order fits timed against %0d cycles plus waits: %0d", FitCycles, exact_timings);
     if (error_count == 0) begin
       $display("TEST refit PASSED (%0d refits, %0d cycles)", done_count, cycle);
       $finish;
@@ -806,6 +897,7 @@ module mh_nlp_refit_tb;
     real flat[Order+1];
     real poly[Order+1];
     longint values[Lags];
+    Block block;
 
     foreach (flat[i]) flat[i] = (i == 0) ? 1.0 : 0.0;
     $display("[%0d] directed blocks", cycle);
@@ -849,9 +941,20 @@ module mh_nlp_refit_tb;
     values = '{1, -1, 1, -1, 1, -1, 1};
     run_block(acf_block("R[0] = 1, alternating", values, 1, 0, 64'd5000), 0);
 
-    // Blocks that keep the previous fit
+    // R[0] = 0 after a block of the same channel, and on an empty average
+    block = signal_block("white before R[0] = 0", ShapeWhite, flat, 3000.0, 0.0, MaxSamples, 0.0);
+    block.channel = 5;
+    run_block(block, 0);
     values = '{0, 0, 0, 0, 0, 0, 0};
-    run_block(acf_block("zero R[0]", values, 50, 4, 64'd12345), 0);
+    block = acf_block("zero R[0] on an average", values, 50, 4, 64'd12345);
+    block.channel = 5;
+    run_block(block, 0);
+    block = acf_block("zero R[0] on an empty average", values, 50, 4, 64'd12345);
+    block.channel = 6;
+    block.restart = 1'b1;
+    run_block(block, 0);
+
+    // Blocks that keep the previous fit
     values = '{64'sd5000000, 64'sd100000, 0, 0, 0, 0, 0};
     run_block(acf_block("count below MIN_QUALIFY", values, 5, 6, 64'd12345), 0);
     run_block(acf_block("count at MIN_QUALIFY", values, 6, 6, 64'd12345), 0);
@@ -921,6 +1024,8 @@ module mh_nlp_refit_tb;
         default: block = random_signal_block();
       endcase
       if (draw_range(0, 15) == 0) block.min_qualify = int'(draw_range(0, 65535));
+      if (draw_range(0, 1) == 0) block.channel = int'(draw_range(0, 3));
+      block.restart = (draw_range(0, 29) == 0);
       run_block(block, (draw_range(0, 2) == 0) ? 0 : int'(draw_range(1, 20)));
     end
   endtask
@@ -951,6 +1056,14 @@ module mh_nlp_refit_tb;
     back_to_back = 0;
     resets_in_refit = 0;
     boundary_hits = 0;
+    folds = 0;
+    fresh_starts = 0;
+    restarted_chains = 0;
+    flat_from_average = 0;
+    long_chains = 0;
+    exact_timings = 0;
+    waits = 0;
+    for (int c = 0; c < Channels; c++) clear_chain(c);
     foreach (outcome_count[i]) outcome_count[i] = 0;
     foreach (guard_orders[i]) guard_orders[i] = 0;
     ready_policy = ReadyAlways;
@@ -981,7 +1094,11 @@ module mh_nlp_refit_tb;
     repeat (20) @(posedge clk);
     if (outcome_count[OutcomeFit] == 0) fail("no Levinson-Durbin fit accepted");
     if (outcome_count[OutcomeCount] == 0) fail("no block failed the count check");
-    if (outcome_count[OutcomeLevel] == 0) fail("no block had R[0] = 0");
+    if (outcome_count[OutcomeFlat] == 0) fail("no block with R[0] = 0 met an empty average");
+    if (flat_from_average == 0) fail("no block with R[0] = 0 was refit from the average");
+    if (fresh_starts == 0 || folds == 0 || restarted_chains == 0 || long_chains == 0)
+      fail("an average was never started, folded, restarted or kept for 16 blocks");
+    if (exact_timings == 0) fail("no six-order fit was timed");
     if (guard_orders[1] + guard_orders[2] == 0 || guard_orders[3] + guard_orders[4] +
         guard_orders[5] + guard_orders[6] == 0) begin
       fail("guard not tripped at both early and late orders");
