@@ -17,6 +17,10 @@ rtl/mh_frame_out.v
 rtl/mh_frame.v
 rtl/mh_tone_path.v
 rtl/mh_tone.v
+rtl/mh_nlp_refit_shape.v
+rtl/mh_nlp_refit_gain.v
+rtl/mh_nlp_refit_recip.v
+rtl/mh_nlp_refit_coef.v
 rtl/mh_nlp_refit.v
 rtl/mh_nlp_path.v
 rtl/mh_nlp.v

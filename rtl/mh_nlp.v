@@ -52,12 +52,12 @@ module mh_nlp #(
     input  wire [ `MH_RECIP_EXP_W-1:0] lp_recip_exp,
 
     // Sout and statistics
-    output wire                      sout_wr_valid,
-    output wire [      `MH_CH_W-1:0] sout_wr_channel,
-    output wire                      sout_wr_subframe,
-    output wire [  `MH_SAMPLE_W-1:0] sout_wr_data,
-    output wire                      nlp_stat_valid,
-    output wire [      `MH_CH_W-1:0] nlp_stat_channel,
+    output wire                       sout_wr_valid,
+    output wire [       `MH_CH_W-1:0] sout_wr_channel,
+    output wire                       sout_wr_subframe,
+    output wire [   `MH_SAMPLE_W-1:0] sout_wr_data,
+    output wire                       nlp_stat_valid,
+    output wire [       `MH_CH_W-1:0] nlp_stat_channel,
     output wire [`MH_NLP_STATE_W-1:0] nlp_stat_state
 );
 
@@ -140,6 +140,9 @@ module mh_nlp #(
   // Channel flags
   reg  [    Channels-1:0] fresh_reg;
   reg  [    Channels-1:0] fit_reg;
+  reg  [    Channels-1:0] shaped_reg;
+  reg  [    Channels-1:0] shaped_mask;
+  reg  [    Channels-1:0] unshaped_mask;
   reg  [    Channels-1:0] first_reg;
   reg  [    Channels-1:0] taken_mask;
   reg  [    Channels-1:0] stored_mask;
@@ -157,6 +160,8 @@ module mh_nlp #(
   wire                    refit_done_ok;
   wire [    CoefSetW-1:0] refit_done_coef;
   wire [       GainW-1:0] refit_done_gain;
+  wire                    refit_done_shaped;
+  wire                    refit_keep;
   wire                    refit_accept;
   wire [     AcfSetW-1:0] block_acf;
   wire [      CountW-1:0] block_count;
@@ -348,6 +353,27 @@ module mh_nlp #(
     end
   end
 
+  // Keep the shaped flags
+  // A refit that a restart discards leaves the flag as the restart set it.
+  assign refit_keep = refit_done && !refit_drop_reg && !chan_restart[refit_channel_reg];
+
+  always @(*) begin
+    shaped_mask   = {Channels{1'b0}};
+    unshaped_mask = {Channels{1'b0}};
+    if (refit_keep) begin
+      shaped_mask[refit_done_channel]   = refit_done_shaped;
+      unshaped_mask[refit_done_channel] = !refit_done_shaped;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shaped_reg <= {Channels{1'b0}};
+    end else begin
+      shaped_reg <= ((shaped_reg & ~unshaped_mask) | shaped_mask) & ~chan_restart & ChannelMask;
+    end
+  end
+
   // Hand a closed block to the refit
   assign refit_start = (state_reg == StLoad) && (step_reg == LoadStart) && close_reg && !refit_busy;
 
@@ -372,7 +398,9 @@ module mh_nlp #(
     end
   end
 
-  mh_nlp_refit u_refit (
+  mh_nlp_refit #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_refit (
       .clk(clk),
       .rst_n(rst_n),
       .start(refit_start),
@@ -381,12 +409,14 @@ module mh_nlp #(
       .start_count(block_count),
       .start_bg(block_bg),
       .start_min_qualify(cfg_nlp_background[31:16]),
+      .start_shaped(shaped_reg[refit_channel_reg]),
       .busy(refit_busy),
       .done(refit_done),
       .done_channel(refit_done_channel),
       .done_ok(refit_done_ok),
       .done_coef(refit_done_coef),
       .done_gain(refit_done_gain),
+      .done_shaped(refit_done_shaped),
       .lp_recip_req(lp_recip_req),
       .lp_recip_in(lp_recip_in),
       .lp_recip_ready(lp_recip_ready),
@@ -398,7 +428,7 @@ module mh_nlp #(
   // Hold a finished fit until the next strobe, then store it
   // The record path leaves the RAM to the store, and no record is taken until
   // the fit is in place, so the channel's first record after the strobe uses it.
-  assign refit_accept = refit_done && refit_done_ok && !refit_drop_reg && !chan_restart[refit_channel_reg];
+  assign refit_accept = refit_keep && refit_done_ok;
   assign store_end = (state_reg == StStore) && (step_reg == StoreLast);
 
   always @(posedge clk) begin

@@ -2,7 +2,9 @@
 
 `include "mh_defs.vh"
 
-module mh_nlp_refit (
+module mh_nlp_refit #(
+    parameter integer NUM_CHANNELS = 32
+) (
     input  wire                        clk,
     input  wire                        rst_n,
     input  wire                        start,
@@ -11,12 +13,14 @@ module mh_nlp_refit (
     input  wire [                 7:0] start_count,
     input  wire [                36:0] start_bg,
     input  wire [                15:0] start_min_qualify,
+    input  wire                        start_shaped,
     output wire                        busy,
     output wire                        done,
     output wire [        `MH_CH_W-1:0] done_channel,
     output wire                        done_ok,
     output wire [               125:0] done_coef,
     output wire [                18:0] done_gain,
+    output wire                        done_shaped,
     output wire                        lp_recip_req,
     output wire [  `MH_RECIP_IN_W-1:0] lp_recip_in,
     input  wire                        lp_recip_ready,
@@ -26,24 +30,19 @@ module mh_nlp_refit (
 );
 
   localparam integer ChW = `MH_CH_W;
-  localparam integer RecipW = `MH_RECIP_IN_W;
   localparam integer MantW = `MH_RECIP_MANT_W;
-  localparam integer ExpW = `MH_RECIP_EXP_W;
 
   // Block handed over by the processor
   localparam integer Lags = 7;
   localparam integer Order = 6;
-  localparam integer AcfW = 40;
   localparam integer CountW = 8;
   localparam integer QualifyW = 16;
   localparam integer BgW = 37;
 
   // Normalized autocorrelation, r[0] in [2^22, 2^23) before the correction
-  localparam integer NormTop = 22;
   localparam integer NormW = 25;
-  localparam integer AlignW = AcfW + NormTop;
+  localparam integer AvgW = 24;
   localparam integer CorrectShift = 9;
-  localparam integer LeadW = 6;
 
   // Levinson-Durbin values
   localparam integer FracBits = 15;
@@ -51,11 +50,8 @@ module mh_nlp_refit (
   localparam integer ReflW = 16;
   localparam integer SumW = 48;
   localparam integer AccW = 32;
-  localparam integer QuotW = 48;
   localparam integer HalfW = 16;
   localparam integer UpdateProdW = ReflW + CoefW;
-  localparam integer UpdateW = UpdateProdW + 1;
-  localparam integer UpdateOutW = UpdateW - FracBits;
   localparam integer SquareW = 2 * FracBits;
   localparam integer FactorShift = 14;
   localparam integer FactorW = 17;
@@ -74,23 +70,16 @@ module mh_nlp_refit (
   localparam integer TripleW = RhoW + 1;
   localparam integer BgSplit = 24;
   localparam integer BgHighW = BgW - BgSplit;
-  localparam integer GainShift = 18;
-  localparam integer GainLowW = BgSplit + TripleW - GainShift;
-  localparam integer GainHighW = BgHighW + TripleW;
-  localparam integer GainHighShift = BgSplit - GainShift;
-  localparam integer RadW = 2 * GainW;
-  localparam integer RemW = GainW + 1;
+  localparam integer GainProdW = 42;
   localparam integer RootCountW = 5;
   localparam [RootCountW-1:0] RootLast = GainW[RootCountW-1:0] - 1'b1;
 
   // Constants
   localparam [RhoW-1:0] RhoOne = 17'h1_0000;
-  localparam [QuotW-1:0] QuotOne = {{(QuotW - 1) {1'b0}}, 1'b1};
   localparam [OrderW-1:0] OrderFirst = 3'd1;
   localparam [OrderW-1:0] OrderLast = Order[OrderW-1:0];
   localparam [IndexW-1:0] IndexFirst = 3'd1;
   localparam [IndexW-1:0] IndexLast = Order[IndexW-1:0];
-  localparam [ReflW-1:0] ReflMin = 16'h8000;
 
   // Multiplier product kinds
   localparam integer KindW = 4;
@@ -131,9 +120,11 @@ module mh_nlp_refit (
   localparam [StateW-1:0] StateRoot = 5'd22;
   localparam [StateW-1:0] StateDone = 5'd23;
   localparam [StateW-1:0] StateFlat = 5'd24;
+  localparam [StateW-1:0] StateBlend = 5'd25;
+  localparam [StateW-1:0] StateStore = 5'd26;
 
   integer                       slot;
-  integer                       coef_slot;
+  integer                       lag_slot;
 
   // Sequencer
   reg         [     StateW-1:0] state_reg;
@@ -142,6 +133,8 @@ module mh_nlp_refit (
   reg         [     IndexW-1:0] index_reg;
   reg         [ RootCountW-1:0] root_count_reg;
   reg                           ok_reg;
+  wire                          shaped;
+  reg                           shaped_out_reg;
   wire                          qualify_fail;
   wire                          level_zero;
   wire                          guard_ok;
@@ -150,42 +143,33 @@ module mh_nlp_refit (
 
   // Block
   reg         [        ChW-1:0] channel_reg;
-  reg         [  Lags*AcfW-1:0] acf_reg;
   reg         [     CountW-1:0] count_reg;
   reg         [   QualifyW-1:0] qualify_reg;
   reg         [        BgW-1:0] bg_reg;
-  reg         [      LeadW-1:0] lead_reg;
 
   // Levinson-Durbin state
   reg         [ Lags*NormW-1:0] r_reg;
-  reg         [Order*CoefW-1:0] coef_reg;
-  reg         [Order*CoefW-1:0] base_reg;
+  wire        [Order*CoefW-1:0] coef_reg;
+  wire        [Order*CoefW-1:0] base_reg;
   reg         [    EnergyW-1:0] energy_reg;
   reg         [       RhoW-1:0] rho_reg;
   reg         [    FactorW-1:0] factor_reg;
   reg signed  [       SumW-1:0] sum_reg;
   reg         [       AccW-1:0] acc_reg;
-  reg signed  [      QuotW-1:0] quot_reg;
-  reg         [      QuotW-1:0] scaled_reg;
-  reg         [      ReflW-1:0] refl_reg;
-  wire        [      NormW-1:0] r_first;
+  wire        [      ReflW-1:0] refl;
+  wire        [  Lags*AvgW-1:0] average;
+  wire        [       AvgW-1:0] average_first;
   wire        [      NormW-1:0] r_first_corrected;
-  wire        [       ExpW-1:0] quot_shift;
 
   // Operands picked by index
   reg         [      CoefW-1:0] coef_index;
   reg         [      NormW-1:0] r_lag;
   reg         [      NormW-1:0] r_order;
   reg         [      CoefW-1:0] base_lag;
-  reg         [      CoefW-1:0] base_product;
 
-  // Reciprocal port
-  reg                           req_reg;
-  reg                           waiting_reg;
-  reg                           have_reg;
-  reg         [      MantW-1:0] mant_reg;
-  reg         [       ExpW-1:0] exp_reg;
-  wire                          recip_take;
+  // Reciprocal of E
+  wire                          have;
+  wire        [      MantW-1:0] mant;
 
   // Shared multiplier and its product tags
   reg signed  [       MulW-1:0] mul_a_reg;
@@ -210,43 +194,17 @@ module mh_nlp_refit (
   wire                          take_gain_low;
   wire                          take_gain_high;
 
-  // Product consumers
-  wire        [ UpdateOutW-1:0] update_value;
-  wire        [      CoefW-1:0] update_sat;
-
   // Excitation gain
-  reg         [    TripleW-1:0] triple_reg;
-  reg         [       RadW-1:0] radicand_reg;
-  reg         [      GainW-1:0] root_reg;
-  reg         [       RemW-1:0] rem_reg;
-  wire        [       RemW+1:0] root_shift;
-  wire        [       RemW+1:0] root_trial;
-  wire                          root_fits;
+  wire        [    TripleW-1:0] triple;
+  wire        [      GainW-1:0] root;
 
   // Keep only the live bits of these values. Products stay below 2^48, and the
   // rounding, scaling and root steps drop their low or high bits on purpose.
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed  [      ProdW-1:0] product_reg;
-  wire signed [     AlignW-1:0] aligned;
   wire signed [       SumW-1:0] acc_full;
-  wire        [    UpdateW-1:0] update_sum;
   wire        [      SquareW:0] square_left;
-  wire        [       RemW+1:0] root_rest;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Leading one of R[0]
-  function [LeadW-1:0] lead_index;
-    input [AcfW-1:0] value;
-    integer bit_index;
-    begin
-      lead_index = {LeadW{1'b0}};
-      for (bit_index = 0; bit_index < AcfW; bit_index = bit_index + 1) begin
-        if (value[bit_index]) begin
-          lead_index = bit_index[LeadW-1:0];
-        end
-      end
-    end
-  endfunction
 
   // Sign-extend a coefficient to a multiplier operand
   function signed [MulW-1:0] coef_operand;
@@ -260,16 +218,12 @@ module mh_nlp_refit (
   assign qualify_fail = (count_reg == {CountW{1'b0}}) ||
       ({{(QualifyW - CountW) {1'b0}}, count_reg} < qualify_reg);
 
-  // A sum of squares is never negative, so a negative R[0] is taken as zero.
-  assign level_zero = acf_reg[AcfW-1] || (acf_reg[AcfW-1:0] == {AcfW{1'b0}});
-
   // Pick operands by order and index
   always @(*) begin
-    coef_index   = {CoefW{1'b0}};
-    r_lag        = {NormW{1'b0}};
-    r_order      = {NormW{1'b0}};
-    base_lag     = {CoefW{1'b0}};
-    base_product = {CoefW{1'b0}};
+    coef_index = {CoefW{1'b0}};
+    r_lag      = {NormW{1'b0}};
+    r_order    = {NormW{1'b0}};
+    base_lag   = {CoefW{1'b0}};
     for (slot = 1; slot <= Order; slot = slot + 1) begin
       if (index_reg == slot[IndexW-1:0]) begin
         coef_index = coef_reg[(slot-1)*CoefW+:CoefW];
@@ -280,9 +234,6 @@ module mh_nlp_refit (
       end
       if (order_reg == slot[OrderW-1:0]) begin
         r_order = r_reg[slot*NormW+:NormW];
-      end
-      if (product_index_reg == slot[IndexW-1:0]) begin
-        base_product = base_reg[(slot-1)*CoefW+:CoefW];
       end
     end
   end
@@ -303,10 +254,20 @@ module mh_nlp_refit (
         if (qualify_fail) begin
           state_next = StateDone;
         end else begin
-          state_next = level_zero ? StateFlat : StateNormalize;
+          state_next = (level_zero && !shaped) ? StateFlat : StateNormalize;
         end
       end
       StateNormalize: begin
+        if (index_reg == IndexLast) begin
+          state_next = StateBlend;
+        end
+      end
+      StateBlend: begin
+        if (index_reg == {IndexW{1'b0}}) begin
+          state_next = StateStore;
+        end
+      end
+      StateStore: begin
         if (index_reg == IndexLast) begin
           state_next = StateCorrect;
         end
@@ -331,7 +292,7 @@ module mh_nlp_refit (
         state_next = StateRecipWait;
       end
       StateRecipWait: begin
-        if (have_reg) begin
+        if (have) begin
           state_next = StateQuotHigh;
         end
       end
@@ -417,8 +378,13 @@ module mh_nlp_refit (
         StateCheck: begin
           index_reg <= {IndexW{1'b0}};
         end
-        StateNormalize, StateDot, StateUpdate: begin
+        StateNormalize, StateStore, StateDot, StateUpdate: begin
           index_reg <= index_reg + 1'b1;
+        end
+        StateBlend: begin
+          if (index_reg != {IndexW{1'b0}}) begin
+            index_reg <= index_reg + 1'b1;
+          end
         end
         StateCorrect: begin
           order_reg <= OrderFirst;
@@ -452,74 +418,83 @@ module mh_nlp_refit (
     end
   end
 
+  // Keep the shaped flag after the refit
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shaped_out_reg <= 1'b0;
+    end else if ((state_reg == StateIdle) && start) begin
+      shaped_out_reg <= start_shaped;
+    end else if ((state_reg == StateCheck) && !qualify_fail && !level_zero) begin
+      shaped_out_reg <= 1'b1;
+    end
+  end
+
   // Latch the block
   always @(posedge clk) begin
     if ((state_reg == StateIdle) && start) begin
       channel_reg <= start_channel;
-      acf_reg     <= start_acf;
       count_reg   <= start_count;
       qualify_reg <= start_min_qualify;
       bg_reg      <= start_bg;
-    end else if (state_reg == StateNormalize) begin
-      acf_reg <= {{AcfW{1'b0}}, acf_reg[Lags*AcfW-1:AcfW]};
     end
   end
 
-  // Normalize one lag per cycle
-  // R[i] << 22 >>> lead equals the right shift by lead - 22 for a large R[0]
-  // and the exact left shift by 22 - lead for a small one.
-  assign aligned = $signed({acf_reg[AcfW-1:0], {NormTop{1'b0}}}) >>> lead_reg;
-  assign r_first = r_reg[NormW-1:0];
-  assign r_first_corrected = r_first + (r_first >> CorrectShift);
+  // Normalize the block and fold it into the channel's average
+  mh_nlp_refit_shape #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_shape (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load((state_reg == StateIdle) && start),
+      .load_channel(start_channel),
+      .load_acf(start_acf),
+      .load_shaped(start_shaped),
+      .shaped(shaped),
+      .level_zero(level_zero),
+      .check(state_reg == StateCheck),
+      .normalize(state_reg == StateNormalize),
+      .store(state_reg == StateStore),
+      .lag(index_reg),
+      .average(average)
+  );
+
+  // Load the average with r[0] corrected
+  assign average_first = average[AvgW-1:0];
+  assign r_first_corrected = {1'b0, average_first} + {1'b0, average_first >> CorrectShift};
 
   always @(posedge clk) begin
-    if (state_reg == StateCheck) begin
-      lead_reg <= lead_index(acf_reg[AcfW-1:0]);
-    end
-    if (state_reg == StateNormalize) begin
-      r_reg <= {aligned[NormW-1:0], r_reg[Lags*NormW-1:NormW]};
-    end else if (state_reg == StateCorrect) begin
+    if (state_reg == StateCorrect) begin
+      for (lag_slot = 1; lag_slot < Lags; lag_slot = lag_slot + 1) begin
+        r_reg[lag_slot*NormW+:NormW] <= {
+          average[lag_slot*AvgW+AvgW-1], average[lag_slot*AvgW+:AvgW]
+        };
+      end
       r_reg[NormW-1:0] <= r_first_corrected;
     end
   end
 
-  // Request one reciprocal per order
-  // A request is raised only after the previous result has arrived, so at
-  // most one is outstanding and E holds still until it is taken.
-  assign recip_take = req_reg && lp_recip_ready;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      req_reg     <= 1'b0;
-      waiting_reg <= 1'b0;
-      have_reg    <= 1'b0;
-    end else begin
-      if (state_reg == StateOrder) begin
-        req_reg <= 1'b1;
-      end else if (recip_take) begin
-        req_reg <= 1'b0;
-      end
-
-      if (recip_take) begin
-        waiting_reg <= 1'b1;
-      end else if (lp_recip_valid) begin
-        waiting_reg <= 1'b0;
-      end
-
-      if (state_reg == StateOrder) begin
-        have_reg <= 1'b0;
-      end else if (waiting_reg && lp_recip_valid) begin
-        have_reg <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (waiting_reg && lp_recip_valid) begin
-      mant_reg <= lp_recip_mant;
-      exp_reg  <= lp_recip_exp;
-    end
-  end
+  // Take the reciprocal of E and form kq
+  mh_nlp_refit_recip u_recip (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(state_reg == StateOrder),
+      .energy(energy_reg),
+      .lp_recip_req(lp_recip_req),
+      .lp_recip_in(lp_recip_in),
+      .lp_recip_ready(lp_recip_ready),
+      .lp_recip_valid(lp_recip_valid),
+      .lp_recip_mant(lp_recip_mant),
+      .lp_recip_exp(lp_recip_exp),
+      .have(have),
+      .mant(mant),
+      .low_valid(take_quot_low),
+      .high_valid(take_quot_high),
+      .product(product_reg[2*HalfW-1:0]),
+      .scale(state_reg == StateShift),
+      .negate(state_reg == StateGuard),
+      .guard_ok(guard_ok),
+      .refl(refl)
+  );
 
   // Select multiplier operands
   always @(*) begin
@@ -535,27 +510,27 @@ module mh_nlp_refit (
         mul_b_next = r_lag;
       end
       StateRecipWait: begin
-        issue_next = have_reg;
+        issue_next = have;
         kind_next  = KindQuotLow;
         mul_a_next = {{(MulW - HalfW) {1'b0}}, acc_reg[HalfW-1:0]};
-        mul_b_next = {{(MulW - MantW) {1'b0}}, mant_reg};
+        mul_b_next = {{(MulW - MantW) {1'b0}}, mant};
       end
       StateQuotHigh: begin
         issue_next = 1'b1;
         kind_next  = KindQuotHigh;
         mul_a_next = {{(MulW - HalfW) {acc_reg[AccW-1]}}, acc_reg[AccW-1:HalfW]};
-        mul_b_next = {{(MulW - MantW) {1'b0}}, mant_reg};
+        mul_b_next = {{(MulW - MantW) {1'b0}}, mant};
       end
       StateSquare: begin
         issue_next = 1'b1;
         kind_next  = KindSquare;
-        mul_a_next = {{(MulW - ReflW) {refl_reg[ReflW-1]}}, refl_reg};
-        mul_b_next = {{(MulW - ReflW) {refl_reg[ReflW-1]}}, refl_reg};
+        mul_a_next = {{(MulW - ReflW) {refl[ReflW-1]}}, refl};
+        mul_b_next = {{(MulW - ReflW) {refl[ReflW-1]}}, refl};
       end
       StateUpdate: begin
         issue_next = 1'b1;
         kind_next  = KindUpdate;
-        mul_a_next = {{(MulW - ReflW) {refl_reg[ReflW-1]}}, refl_reg};
+        mul_a_next = {{(MulW - ReflW) {refl[ReflW-1]}}, refl};
         mul_b_next = coef_operand(base_lag);
       end
       StateEnergy: begin
@@ -574,13 +549,13 @@ module mh_nlp_refit (
         issue_next = 1'b1;
         kind_next  = KindGainLow;
         mul_a_next = {{(MulW - BgSplit) {1'b0}}, bg_reg[BgSplit-1:0]};
-        mul_b_next = {{(MulW - TripleW) {1'b0}}, triple_reg};
+        mul_b_next = {{(MulW - TripleW) {1'b0}}, triple};
       end
       StateGainHigh: begin
         issue_next = 1'b1;
         kind_next  = KindGainHigh;
         mul_a_next = {{(MulW - BgHighW) {1'b0}}, bg_reg[BgW-1:BgSplit]};
-        mul_b_next = {{(MulW - TripleW) {1'b0}}, triple_reg};
+        mul_b_next = {{(MulW - TripleW) {1'b0}}, triple};
       end
       default: begin
       end
@@ -640,53 +615,19 @@ module mh_nlp_refit (
     end
   end
 
-  // Divide by E and guard the reflection coefficient
-  assign quot_shift = exp_reg + 1'b1;
-  assign guard_ok = ((scaled_reg[QuotW-1:ReflW-1] == {(QuotW - ReflW + 1) {1'b0}}) ||
-                     (scaled_reg[QuotW-1:ReflW-1] == {(QuotW - ReflW + 1) {1'b1}})) &&
-      (scaled_reg[ReflW-1:0] != ReflMin);
-
-  always @(posedge clk) begin
-    if (take_quot_low) begin
-      quot_reg <= {{(QuotW - 2 * HalfW) {1'b0}}, product_reg[2*HalfW-1:0]} + (QuotOne << exp_reg);
-    end else if (take_quot_high) begin
-      quot_reg <= quot_reg + {product_reg[2*HalfW-1:0], {HalfW{1'b0}}};
-    end
-    if (state_reg == StateShift) begin
-      scaled_reg <= quot_reg >>> quot_shift;
-    end
-    if (state_reg == StateGuard) begin
-      refl_reg <= ~scaled_reg[ReflW-1:0] + 1'b1;
-    end
-  end
-
-  // Update the predictor from the values before the step
-  assign update_sum = {{(UpdateW - UpdateProdW) {product_reg[UpdateProdW-1]}},
-                       product_reg[UpdateProdW-1:0]} +
-      {{(UpdateW - CoefW - FracBits) {base_product[CoefW-1]}}, base_product, 1'b1,
-       {(FracBits - 1) {1'b0}}};
-  assign update_value = update_sum[UpdateW-1:FracBits];
-  assign update_sat = (update_value[UpdateOutW-1:CoefW-1] == {(UpdateOutW - CoefW + 1) {1'b0}}) ||
-      (update_value[UpdateOutW-1:CoefW-1] == {(UpdateOutW - CoefW + 1) {1'b1}}) ?
-      update_value[CoefW-1:0] : {update_value[UpdateOutW-1], {(CoefW - 1) {!update_value[UpdateOutW-1]}}};
-
-  always @(posedge clk) begin
-    if (state_reg == StateSquare) begin
-      base_reg <= coef_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (coef_slot = 1; coef_slot <= Order; coef_slot = coef_slot + 1) begin
-      if ((state_reg == StateCorrect) || (state_reg == StateFlat)) begin
-        coef_reg[(coef_slot-1)*CoefW+:CoefW] <= {CoefW{1'b0}};
-      end else if ((state_reg == StateSquare) && (order_reg == coef_slot[OrderW-1:0])) begin
-        coef_reg[(coef_slot-1)*CoefW+:CoefW] <= {{(CoefW - ReflW) {refl_reg[ReflW-1]}}, refl_reg};
-      end else if (take_update && (product_index_reg == coef_slot[IndexW-1:0])) begin
-        coef_reg[(coef_slot-1)*CoefW+:CoefW] <= update_sat;
-      end
-    end
-  end
+  // Update the predictor
+  mh_nlp_refit_coef u_coef (
+      .clk(clk),
+      .clear((state_reg == StateCorrect) || (state_reg == StateFlat)),
+      .install(state_reg == StateSquare),
+      .order(order_reg),
+      .refl(refl),
+      .update_valid(take_update),
+      .update_index(product_index_reg),
+      .product(product_reg[UpdateProdW-1:0]),
+      .coef(coef_reg),
+      .base(base_reg)
+  );
 
   // Scale E and rho by f
   assign square_left = {1'b1, {SquareW{1'b0}}} - {1'b0, product_reg[SquareW-1:0]};
@@ -707,46 +648,26 @@ module mh_nlp_refit (
     end
   end
 
-  // Form (3 * bg * rho) >> 18 from two partial products
-  // The high part of bg is weighted by 2^24, so its product lands exactly 6
-  // bits up and the low part alone carries the shifted-out bits.
-  always @(posedge clk) begin
-    if (state_reg == StateTriple) begin
-      triple_reg <= {1'b0, rho_reg} + {rho_reg, 1'b0};
-    end
-  end
-
-  // Take the square root one bit per cycle
-  assign root_shift = {rem_reg, radicand_reg[RadW-1:RadW-2]};
-  assign root_trial = {1'b0, root_reg, 2'b01};
-  assign root_fits  = root_shift >= root_trial;
-  assign root_rest  = root_fits ? (root_shift - root_trial) : root_shift;
-
-  always @(posedge clk) begin
-    if (take_gain_low) begin
-      radicand_reg <= {{(RadW - GainLowW) {1'b0}}, product_reg[GainShift+:GainLowW]};
-    end else if (take_gain_high) begin
-      radicand_reg <= radicand_reg + {{(RadW - GainHighW - GainHighShift) {1'b0}},
-                                      product_reg[GainHighW-1:0], {GainHighShift{1'b0}}};
-    end else if (state_reg == StateRoot) begin
-      radicand_reg <= {radicand_reg[RadW-3:0], 2'b00};
-    end
-    if (state_reg == StateGainDrain) begin
-      root_reg <= {GainW{1'b0}};
-      rem_reg  <= {RemW{1'b0}};
-    end else if (state_reg == StateRoot) begin
-      root_reg <= {root_reg[GainW-2:0], root_fits};
-      rem_reg  <= root_rest[RemW-1:0];
-    end
-  end
+  // Form g from bg and rho
+  mh_nlp_refit_gain u_gain (
+      .clk(clk),
+      .triple_load(state_reg == StateTriple),
+      .rho(rho_reg),
+      .triple(triple),
+      .low_valid(take_gain_low),
+      .high_valid(take_gain_high),
+      .product(product_reg[GainProdW-1:0]),
+      .root_clear(state_reg == StateGainDrain),
+      .root_step(state_reg == StateRoot),
+      .root(root)
+  );
 
   assign busy = (state_reg != StateIdle);
   assign done = (state_reg == StateDone);
   assign done_channel = channel_reg;
   assign done_ok = ok_reg;
   assign done_coef = coef_reg;
-  assign done_gain = root_reg;
-  assign lp_recip_req = req_reg;
-  assign lp_recip_in = {{(RecipW - EnergyW) {1'b0}}, energy_reg};
+  assign done_gain = root;
+  assign done_shaped = shaped_out_reg;
 
 endmodule

@@ -8,12 +8,16 @@ module mh_nlp_refit_sva (
     input wire                      start,
     input wire [      `MH_CH_W-1:0] start_channel,
     input wire [             279:0] start_acf,
+    input wire [               7:0] start_count,
+    input wire [              15:0] start_min_qualify,
+    input wire                      start_shaped,
     input wire                      busy,
     input wire                      done,
     input wire [      `MH_CH_W-1:0] done_channel,
     input wire                      done_ok,
     input wire [             125:0] done_coef,
     input wire [              18:0] done_gain,
+    input wire                      done_shaped,
     input wire                      lp_recip_req,
     input wire [`MH_RECIP_IN_W-1:0] lp_recip_in,
     input wire                      lp_recip_ready,
@@ -24,12 +28,17 @@ module mh_nlp_refit_sva (
   localparam integer AcfW = 40;
   localparam integer RecipLatency = 12;
   localparam integer AgeW = 11;
-  localparam [AgeW-1:0] DoneLimit = 1000;
+  localparam [AgeW-1:0] DoneCycles = 233;
+  localparam [AgeW-1:0] SkipCycles = 2;
   localparam [AgeW-1:0] AgeMax = {AgeW{1'b1}};
 
   // Refit in progress
   reg  [      AgeW-1:0] age;
   reg  [  `MH_CH_W-1:0] started_channel;
+  reg                   started_shaped;
+  reg                   started_thin;
+  reg                   started_level;
+  reg  [      AgeW-1:0] waited;
   reg                   acf_bounded;
 
   // Reciprocal requests in flight
@@ -51,16 +60,29 @@ module mh_nlp_refit_sva (
     end
   end
 
-  // Age the refit from its start
+  // Age the refit from its start, and count the cycles its requests wait
   always @(posedge clk) begin
     if (!rst_n) begin
       age <= {AgeW{1'b0}};
+      waited <= {AgeW{1'b0}};
       started_channel <= {`MH_CH_W{1'b0}};
+      started_shaped <= 1'b0;
+      started_thin <= 1'b0;
+      started_level <= 1'b0;
     end else if (start) begin
       age <= 1;
+      waited <= {AgeW{1'b0}};
       started_channel <= start_channel;
-    end else if (busy && (age != AgeMax)) begin
-      age <= age + 1'b1;
+      started_shaped <= start_shaped;
+      started_thin <= (start_count == 8'd0) || ({8'd0, start_count} < start_min_qualify);
+      started_level <= !start_acf[AcfW-1] && (start_acf[AcfW-1:0] != {AcfW{1'b0}});
+    end else if (busy) begin
+      if (age != AgeMax) begin
+        age <= age + 1'b1;
+      end
+      if (lp_recip_req && !lp_recip_ready && (waited != AgeMax)) begin
+        waited <= waited + 1'b1;
+      end
     end
   end
 
@@ -94,8 +116,21 @@ module mh_nlp_refit_sva (
   a_done_ends_busy :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> busy ##1 !busy);
 
+  // The derived count holds under any ready pattern, one more cycle for each
+  // cycle in which a request waited
   a_done_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) busy |-> (age <= DoneLimit));
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> (age <= DoneCycles + waited));
+
+  a_skip_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) (busy && started_thin) |-> (age <= SkipCycles));
+
+  // A thin block changes nothing, and any other block leaves an average
+  a_skip_not_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> (done_ok == !started_thin));
+
+  a_shaped_after :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done |-> (done_shaped == (started_shaped || (!started_thin && started_level))));
 
   a_done_channel :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> (done_channel == started_channel));
@@ -143,12 +178,16 @@ bind mh_nlp_refit mh_nlp_refit_sva u_refit_sva (
     .start(start),
     .start_channel(start_channel),
     .start_acf(start_acf),
+    .start_count(start_count),
+    .start_min_qualify(start_min_qualify),
+    .start_shaped(start_shaped),
     .busy(busy),
     .done(done),
     .done_channel(done_channel),
     .done_ok(done_ok),
     .done_coef(done_coef),
     .done_gain(done_gain),
+    .done_shaped(done_shaped),
     .lp_recip_req(lp_recip_req),
     .lp_recip_in(lp_recip_in),
     .lp_recip_ready(lp_recip_ready),

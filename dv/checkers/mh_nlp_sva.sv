@@ -33,6 +33,8 @@ module mh_nlp_sva #(
     input wire [        `MH_CH_W-1:0] refit_done_channel,
     input wire [        `MH_CH_W-1:0] refit_channel,
     input wire                        hold_armed,
+    input wire                        lp_recip_req,
+    input wire                        lp_recip_ready,
     input wire                        ram_en,
     input wire                        ram_we,
     input wire [          ADDR_W-1:0] ram_addr,
@@ -50,6 +52,8 @@ module mh_nlp_sva #(
   localparam [AgeW-1:0] FinishLimit = 200;
   localparam [AgeW-1:0] AgeMax = {AgeW{1'b1}};
   localparam [RefitAgeW-1:0] RefitLimit = 1000;
+  localparam [RefitAgeW-1:0] RefitRequest = 10;
+  localparam [RefitAgeW-1:0] RefitCycles = 233;
   localparam [RefitAgeW-1:0] RefitAgeMax = {RefitAgeW{1'b1}};
   localparam [`MH_NLP_WEIGHT_W-1:0] WeightOne = 17'h10000;
 
@@ -68,6 +72,7 @@ module mh_nlp_sva #(
   // Refit of a closed block
   reg                     refit_open_reg;
   reg     [RefitAgeW-1:0] refit_age_reg;
+  reg     [RefitAgeW-1:0] refit_waited_reg;
 
   // Context words written since the channel's restart
   reg     [    Depth-1:0] written_reg;
@@ -131,6 +136,15 @@ module mh_nlp_sva #(
     end
   end
 
+  // Count the cycles in which a reciprocal request of the refit waits
+  always @(posedge clk) begin
+    if (!rst_n || (rec_taken && close_now)) begin
+      refit_waited_reg <= {RefitAgeW{1'b0}};
+    end else if (lp_recip_req && !lp_recip_ready && (refit_waited_reg != RefitAgeMax)) begin
+      refit_waited_reg <= refit_waited_reg + 1'b1;
+    end
+  end
+
   // Track written context words
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -185,6 +199,13 @@ module mh_nlp_sva #(
 
   a_refit_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) refit_open_reg |-> (refit_age_reg <= RefitLimit));
+
+  // Every refit keeps to the derived count, one more cycle for each cycle in
+  // which a reciprocal request waited. The port checker on mh_norm bounds the
+  // waits at the top level.
+  a_refit_derived :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refit_open_reg |-> (refit_age_reg <= RefitRequest + RefitCycles + refit_waited_reg));
 
   // Busy over every record and every refit
   a_busy_after_take :
@@ -278,6 +299,8 @@ bind mh_nlp mh_nlp_sva #(
     .refit_done_channel(refit_done_channel),
     .refit_channel(refit_channel_reg),
     .hold_armed(hold_valid_reg && hold_armed_reg),
+    .lp_recip_req(lp_recip_req),
+    .lp_recip_ready(lp_recip_ready),
     .ram_en(ram_en),
     .ram_we(ram_we),
     .ram_addr(ram_addr),
