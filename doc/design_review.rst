@@ -195,7 +195,7 @@ the top level.
        keeps the old comfort-noise level.
      - Minor
      - A block with enough qualifying samples always sets the level, with a
-       flat filter when R[0] is zero or a step is rejected.
+       flat filter when a step is rejected or the channel has no average yet.
      - ``nlp``, ``refit``
    * - T5
      - A zero FADE or RELEASE never finishes its switch, so a bypass never
@@ -223,3 +223,44 @@ the top level.
      - Minor
      - No hit is confirmed on a pass with zero coefficients.
      - ``clear_while_frozen``
+
+Comfort-noise shape and refit bound
+-----------------------------------
+
+These two faults were found in the top-level comfort-noise test after
+integration. Their fixes changed the refit, which keeps a smoothed
+autocorrelation per channel in its own RAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Each refit fitted one 10 ms block of 80 to 160 samples, and a gap in
+       the far end plays the fit of the last block before it. The normalized
+       lags of one 80-sample block of white noise scatter with a standard
+       deviation of 0.11 around their true value, so ``cng_level`` measured
+       lag 1 of the comfort noise at -0.242, -0.059 and +0.072 on seeds 1 to
+       3 against a white background, and lag 2 up to 0.187 off on a coloured
+       one, against a limit of 0.1. The arithmetic has no bias.
+     - Serious
+     - Every block with enough qualifying samples is normalized and folded
+       into a recursive average with the shift 3, and the fit is taken from
+       the average. The level still comes from ``bg``.
+     - ``cng_level``, ``refit``, ``nlp``
+   * - C2
+     - The refit engine promised its result 1,000 cycles after its start,
+       which comes 10 cycles after the closing record, so the bound of 1,000
+       cycles from the record held only by the measured worst case.
+     - Minor
+     - The refit takes at most 233 cycles from its request plus one cycle for
+       each of its six reciprocal requests, because the step computation
+       holds the reciprocal for single cycles only. The bound from the record
+       is 249 cycles.
+     - Bound checkers of ``mh_nlp``, ``mh_nlp_refit`` and the reciprocal port
+       of ``mh_norm`` in every top-level run
