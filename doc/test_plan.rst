@@ -12,13 +12,15 @@ Port events reach the register model at the cycle that the specification gives
 for each of them, so every read and the ``irq`` level in every cycle are
 compared exactly, in traffic as well as in quiet stretches.
 
-Only the filter with the coefficient and history memory, and the nonlinear
-processor, have a testbench of their own, because their pipeline timing,
-saturation corners and refits are hard to reach from the ports. The filter
-bench checks every record field against its own pass model. The processor
-bench plays the other tail units and the shared reciprocal around ``mh_nlp``
-and checks every Sout write and ``nlp_stat`` value against the processor model
-of the reference channel.
+Only the filter with the coefficient and history memory, the nonlinear
+processor and its refit engine have a testbench of their own, because their
+pipeline timing, saturation corners and refits are hard to reach from the
+ports. The filter bench checks every record field against its own pass model.
+The processor bench plays the other tail units and the shared reciprocal around
+``mh_nlp`` and checks every Sout write and ``nlp_stat`` value against the
+processor model of the reference channel. The refit bench drives
+``mh_nlp_refit`` alone and keeps its own copy of every channel's smoothed
+autocorrelation.
 
 Every run starts from random initial state (Verilator ``--x-initial unique``
 with ``+verilator+rand+reset+2``) with all bound checkers and assertions on.
@@ -264,19 +266,41 @@ Tests
        model, with the far-end, detector and tone results at random delays
        within their budgets, the reciprocal stalled at random, gating, ramps,
        fades, missing samples, restarts, resets inside a record or refit, and
-       refits that fit, fall back to a flat filter or are skipped. Sout within
-       180 cycles of ``rec_taken``, ``nlp_idle`` again within 200, and
+       refits that fit, fall back to a flat filter or are skipped. Blocks are
+       folded into a channel's average, start a new one after a restart, and
+       a silent block after a background is refit from the average. Sout
+       within 180 cycles of ``rec_taken``, ``nlp_idle`` again within 200, and
        ``nlp_busy`` high from the cycle after ``rec_taken`` and low within 200
-       cycles of the last record or 1,000 of the closing record. It also writes
-       every refit for ``cng_check``.
+       cycles of the last record. While the step computation holds the
+       reciprocal for two single cycles per record, a refit with no record
+       after it ends within 249 cycles of its closing record, and within 1,000
+       under random reciprocal stalls. It also writes every refit with the
+       average before and after it for ``cng_check``.
+   * - ``refit``
+     - unitrefit
+     - Every refit of ``mh_nlp_refit`` against the bench's own reading of the
+       refit pseudo-code on 32 channels: ``a[1..6]``, ``g``, ``done_ok``,
+       ``done_shaped`` and the number of reciprocal requests. Blocks are white,
+       coloured, resonant, sinusoidal or constant signals with and without
+       qualifying gaps, arbitrary lag sets, lags that put ``kq`` on both sides
+       of the guard, and R[0] = 0 on an empty and on a filled average, with
+       averages restarted at random, five reciprocal ready policies and resets
+       inside a refit. A six-order fit is done exactly 233 cycles after
+       ``start`` plus one cycle for every cycle in which a request waits, and
+       no other refit takes longer. Fits on averages of whole signal blocks
+       are held to a floating-point Levinson-Durbin (prediction error power
+       within 1%, each coefficient within 0.05, ``g`` within 1%)
    * - ``cng_check``
      - model
-     - Every refit of the ``nlp`` runs repeated bit-exactly in Python and
-       compared with a floating-point Levinson-Durbin on the same
-       autocorrelations (each coefficient within 0.005 and the prediction
-       error power within 0.1 dB when it is at least 1/16 of R[0]), every
-       accepted filter stable, and the comfort-noise power of the fit within
-       0.5 dB of ``bg/64`` when ``g`` is 64 or more
+     - Every refit of the ``nlp`` runs repeated bit-exactly in Python,
+       including the smoothed autocorrelation, which must carry over from the
+       channel's previous refit unless a restart cleared it. A floating-point
+       average of the same blocks, scaled by the same powers of two, stays
+       within 9 units of the fixed one, and a floating-point Levinson-Durbin
+       on it agrees with the fit (each coefficient within 0.005 and the
+       prediction error power within 0.1 dB when it is at least 1/16 of
+       R[0]). Every accepted filter is stable, and the comfort-noise power of
+       the fit is within 0.5 dB of ``bg/64`` when ``g`` is 64 or more
    * - ``cng_level``
      - erle
      - Comfort-noise level target at ERL 6 dB with far-end spurts and pauses,
@@ -285,7 +309,10 @@ Tests
        is the mean square of Sout over the samples where the model's residual
        weight ``w`` is 0 and a fit is in use, both over 0.8 s after 0.2 s. The
        two must agree within 2 dB, and the normalized lags 1 and 2 of Sout
-       there must be within 0.1 of the background's
+       there must be within 0.1 of the background's. The log also gives, per
+       channel, the mean and spread of the lags of every block and fit refit
+       while measuring, and the lags that the fits heard in Sout predict
+       (``+REFITS`` lists every refit)
    * - ``nlp_gating``
      - mid
      - The gate closes on far-end speech and opens at its end and on double

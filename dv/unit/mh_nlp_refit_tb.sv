@@ -870,9 +870,9 @@ module mh_nlp_refit_tb;
         outcome_count[OutcomeFit], outcome_count[OutcomeCount], outcome_count[OutcomeFlat],
         outcome_count[OutcomeGuard], guard_orders[1], guard_orders[2], guard_orders[3],
         guard_orders[4], guard_orders[5], guard_orders[6]);
-    $display({"averages: %0d started, %0d folds, %0d restarted, %0d reached 16 blocks, ",
-              "%0d refits of R[0] = 0 from the average"}, fresh_starts, folds, restarted_chains,
-             long_chains, flat_from_average);
+    $display("averages: %0d started, %0d folds, %0d restarted, %0d reached 16 blocks",
+             fresh_starts, folds, restarted_chains, long_chains);
+    $display("refits of R[0] = 0 from the average %0d", flat_from_average);
     $display("normalization: left %0d, none %0d, right %0d; g = 0 %0d, g >= 2^18 %0d", left_shifts,
              exact_shifts, right_shifts, gain_zero, gain_large);
     $display("float checks %0d, largest excess error power %0.5f, a error %0.5f, g error %0.5f",

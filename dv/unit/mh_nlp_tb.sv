@@ -248,6 +248,8 @@ module mh_nlp_tb #(
   longint frames = 0;
   longint longest_sout = 0;
   longint longest_refit = 0;
+  longint refits_alone = 0;
+  bit closed_last;
   longint busy_cycles = 0;
   longint refit_outcomes[4];
   longint installs = 0;
@@ -283,6 +285,7 @@ module mh_nlp_tb #(
     last_taken = -1;
     ready_low = 0;
     step_use.delete();
+    closed_last = 1'b0;
   endfunction
 
   // Take the record, run the model and schedule the other units' results
@@ -305,6 +308,7 @@ module mh_nlp_tb #(
     tone_sent = 1'b0;
 
     model[channel].record(flight.in, active_cfg[channel], item.out);
+    closed_last = item.out.closed;
     if (model[channel].refit_ran && item.out.closed) begin
       count_refit(model[channel].last_refit);
       close_cycle = cycle;
@@ -655,6 +659,12 @@ module mh_nlp_tb #(
     rec_disable <= plan.in.disabled;
     tick();
     while (rec_offer || in_flight) tick();
+
+    // Hold the next record back after half the closing records, so that the refit ends alone
+    if (closed_last && chance(500)) begin
+      while (nlp_busy && cycle - close_cycle <= RefitBudget + 10) tick();
+      if (ready_policy == ReadyStep) refits_alone++;
+    end
   endtask
 
   function automatic bit [31:0] random_word();
@@ -960,6 +970,7 @@ module mh_nlp_tb #(
              recip_requests, recip_stalled, restarts, resets, frames);
     $display("longest rec_taken to Sout %0d cycles, longest refit alone %0d cycles after its record",
              longest_sout, longest_refit);
+    $display("refits timed alone against %0d cycles %0d", RefitBound, refits_alone);
     if (records_checked == 0) fail("no record checked");
     if (records_gated == 0 || records_full_noise == 0) fail("the gate never closed fully");
     if (records_ramping == 0 || records_fading == 0) fail("no ramp or fade was seen");
@@ -973,6 +984,7 @@ module mh_nlp_tb #(
     if (refit_folds == 0) fail("no block was folded into an average");
     if (shaped_restarts == 0) fail("no channel with an average was restarted");
     if (recip_requests == 0) fail("the reciprocal port was never used");
+    if (refits_alone == 0) fail("no refit ended with no record after it");
     if (expected.size() != 0) fail("Sout writes still expected at the end");
     if (refit_outcomes[FitRejected] == 0)
       $display("note: no refit was rejected by the reflection guard in this run");
