@@ -174,13 +174,22 @@ Tests
        mode, freeze, bypass, clear, ``CH_NLP_ENABLE`` and ``CH_TONE_ENABLE`` of
        random channels, random reads and writes including T0-1 and T0, writes
        of the detector, NLP and tone registers within working ranges, random
-       and long output stalls. Eleven channels keep their mode and carry near-end
-       speech over far-end speech (three), an answer tone reversing every 100 ms
-       with the reversal window of ``TONE_TIMING`` near 8 to 12 blocks (three),
-       or far-end spurts after a 90 ms pause under ``CH_NLP_ENABLE`` (five).
-       The summary gives the frames with double talk, the tone disables of the
-       NLP and of the canceller, and the samples with the gate closed and a fit
-       in use, all from the model
+       and long output stalls. A random ``FAR_FLOOR`` write is never zero,
+       because a zero floor counts silence as far-end talk on every channel.
+       Eleven channels keep their mode and carry near-end speech over far-end
+       speech (three), an answer tone reversing every 100 ms with the reversal
+       window of ``TONE_TIMING`` near 8 to 12 blocks (three, one of them after
+       far-end spurts that start with a 90 ms pause), or a far end that is
+       silent for 100 to 125 ms and then carries the speech-like talker, over a
+       white or coloured background (five). All eleven run with
+       ``CH_NLP_ENABLE``, and the five and the spurt channel are followed as
+       processor channels. The summary gives
+       the frames with double talk, the tone disables of the NLP and of the
+       canceller, and the samples with the gate closed and a fit in use, all
+       from the model. For each processor channel it gives the samples with the
+       gate closed and with comfort noise in Sout. The test fails when a
+       processor channel goes 1,600 frames (200 ms) without a restart, clear,
+       bypass or processor disable and never closes its gate in that time
    * - ``erle``
      - erle
      - ERLE after 1 s against the 30 dB target, and sample dumps for the

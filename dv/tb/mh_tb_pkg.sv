@@ -983,6 +983,8 @@ package mh_tb_pkg;
     longint beats_late[2];
     longint beats_per_entry[2][MaxEntries];
     longint beats_compared;
+    longint restarts[MaxChannels];
+    longint clear_requests[MaxChannels];
 
     // Slot measurement from the port strobe
     bit dut_prev_valid[2];
@@ -1013,6 +1015,10 @@ package mh_tb_pkg;
       beats_compared = 0;
       slot_deviation_max = 0;
       slots_measured = 0;
+      foreach (restarts[c]) begin
+        restarts[c] = 0;
+        clear_requests[c] = 0;
+      end
       for (int s = 0; s < 2; s++) begin
         beats_delivered[s] = 0;
         beats_dropped[s] = 0;
@@ -1045,6 +1051,7 @@ package mh_tb_pkg;
       for (int c = 0; c < MaxChannels; c++) begin
         channel_model[c].restart(1'b0);
         channel_model[c].nlp.reset();
+        restarts[c]++;
         live_valid[c] = 1'b0;
       end
       frames_since_reset = 0;
@@ -1121,8 +1128,12 @@ package mh_tb_pkg;
       for (int c = 0; c < num_channels; c++) begin
         if (enable[c] && (!old_enable[c] || old_wideband[c] != wideband[c])) begin
           channel_model[c].restart(wideband[c]);
+          restarts[c]++;
         end
-        if (clears[c]) channel_model[c].request_clear();
+        if (clears[c]) begin
+          channel_model[c].request_clear();
+          clear_requests[c]++;
+        end
       end
 
       // Sort the entries and run the jobs in order

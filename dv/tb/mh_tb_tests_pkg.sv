@@ -2043,9 +2043,25 @@ package mh_tb_tests_pkg;
     bit tone_off_last[MaxChannels];
     bit reversal_last[MaxChannels];
 
-    function new(mh_tb_frame frame, bit [31:0] talkers);
+    // Processor channels, each followed from its last restart, clear, bypass or processor disable
+    bit [31:0] watched;
+    longint settle_frames;
+    longint gate_records[MaxChannels];
+    longint mixed_records[MaxChannels];
+    longint noise_records[MaxChannels];
+    longint restarts_seen[MaxChannels];
+    longint clears_seen[MaxChannels];
+    longint steady_since[MaxChannels];
+    longint steady_longest[MaxChannels];
+    bit steady_gated[MaxChannels];
+    longint steady_misses[MaxChannels];
+
+    function new(mh_tb_frame frame, bit [31:0] talkers, bit [31:0] watched = 0,
+                 longint settle_frames = 0);
       this.frame = frame;
       this.talkers = talkers;
+      this.watched = watched;
+      this.settle_frames = settle_frames;
       talk_samples = 0;
       talk_frames = 0;
       talk_frame_last = -1;
@@ -2058,7 +2074,45 @@ package mh_tb_tests_pkg;
       for (int c = 0; c < MaxChannels; c++) begin
         tone_off_last[c] = 1'b0;
         reversal_last[c] = 1'b0;
+        gate_records[c] = 0;
+        mixed_records[c] = 0;
+        noise_records[c] = 0;
+        restarts_seen[c] = 0;
+        clears_seen[c] = 0;
+        steady_since[c] = 0;
+        steady_longest[c] = 0;
+        steady_gated[c] = 1'b0;
+        steady_misses[c] = 0;
       end
+    endfunction
+
+    // End the channel's undisturbed stretch at the given frame
+    function void end_steady(int channel, longint now);
+      longint length;
+      length = now - steady_since[channel];
+      if (length > steady_longest[channel]) steady_longest[channel] = length;
+      if (settle_frames > 0 && length >= settle_frames && !steady_gated[channel]) begin
+        steady_misses[channel]++;
+      end
+      steady_since[channel] = now;
+      steady_gated[channel] = 1'b0;
+    endfunction
+
+    function void watch_processor(int channel, mh_ref_result_t result);
+      bit disturbed;
+      disturbed = frame.restarts[channel] != restarts_seen[channel] ||
+          frame.clear_requests[channel] != clears_seen[channel] || result.diverge_event ||
+          !result.nlp.on;
+      restarts_seen[channel] = frame.restarts[channel];
+      clears_seen[channel] = frame.clear_requests[channel];
+      if (disturbed) end_steady(channel, frame.frames_accepted);
+
+      if (result.nlp.gate) begin
+        gate_records[channel]++;
+        steady_gated[channel] = 1'b1;
+      end
+      if (result.nlp.w < 65536) mixed_records[channel]++;
+      if (result.nlp.w == 0) noise_records[channel]++;
     endfunction
 
     virtual function void processed(int channel, int subframe, mh_ref_result_t result);
@@ -2080,6 +2134,7 @@ package mh_tb_tests_pkg;
 
       if (result.nlp.gate && result.nlp.fit) gate_samples++;
       if (result.nlp.w == 0 && result.nlp.fit) noise_samples++;
+      if (watched[channel]) watch_processor(channel, result);
     endfunction
   endclass
 
@@ -2094,6 +2149,13 @@ package mh_tb_tests_pkg;
     localparam real ToneDbfs = -12.0;
     localparam real ReversalMs = 100.0;
     localparam bit [31:0] ToneTiming = 32'h000C_0803;
+    localparam int SilenceFirstFrame = 800;
+    localparam int SilenceLastFrame = 1000;
+
+    // The whole run is 250 ms, so a processor channel counts as settled after 200 ms without a
+    // restart, clear, bypass or processor disable. That is room for a first fit, which needs
+    // 64 ms of far-quiet samples and one 10 ms block, and for a talk spurt after it.
+    localparam int SettledFrames = 1600;
 
     bit [31:0] enable;
     bit [31:0] wideband;
@@ -2110,6 +2172,8 @@ package mh_tb_tests_pkg;
     int tone_paths[$];
     int tone_frames[$];
     int noise_channels[$];
+    int talk_start_frames[$];
+    bit [31:0] processors;
     mh_tb_tail_tally tally;
     mh_tb_apb_op placed[$];
     longint edge_reads[3];
@@ -2139,6 +2203,9 @@ package mh_tb_tests_pkg;
       foreach (noise_channels[i]) voice[noise_channels[i]] = 1'b1;
       voice = voice | voice_tone;
       voice_nlp = voice;
+      processors = 0;
+      foreach (noise_channels[i]) processors[noise_channels[i]] = 1'b1;
+      processors[tone_channels[0]] = 1'b1;
     endfunction
 
     virtual function void configure();
@@ -2270,7 +2337,10 @@ package mh_tb_tests_pkg;
           count("detector");
         end
         default: begin
-          do random_write(addr, data); while (bitmap_register(addr));
+          // Redraw a zero FAR_FLOOR. It makes silence count as far-end talk on every channel, so
+          // no processor sees a far-quiet sample and none can fit its comfort noise.
+          do random_write(addr, data);
+          while (bitmap_register(addr) || ((addr & 12'hFFC) == `MH_REG_FAR_FLOOR && data == 0));
           if (tail_register(addr)) data = tail_value(addr);
           count("other");
         end
@@ -2355,8 +2425,23 @@ package mh_tb_tests_pkg;
       plant.far_left = $rtoi(0.09 * plant.fs);
     endfunction
 
+    // Far end silent from the restart, then a talker with its own spurts and pauses over a
+    // white or coloured background
+    function void talker_plant(int index);
+      mh_tb_plant_source source;
+      int channel;
+      channel = noise_channels[index];
+      use_plant(channel, FarSilence, -15.0, 20.0, 2.0 + real'(channel % 5), voice_wideband[channel],
+                45.0);
+      if (index % 2 == 1 && $cast(source, env.traffic.source[channel])) begin
+        source.cfg.noise_kind = NoiseColoured;
+        source.build();
+      end
+      talk_start_frames.push_back(rng.range(SilenceFirstFrame, SilenceLastFrame));
+    endfunction
+
     function void voice_plants();
-      foreach (noise_channels[i]) noise_plant(noise_channels[i], 20.0);
+      foreach (noise_channels[i]) talker_plant(i);
       foreach (talk_channels[i]) begin
         use_plant(talk_channels[i], FarWhite, -15.0, 8.0, 4.0, voice_wideband[talk_channels[i]],
                   45.0);
@@ -2368,10 +2453,18 @@ package mh_tb_tests_pkg;
       end
     endfunction
 
-    // Far-end speech after training, near-end speech over it, and the answer tones
+    // Far-end speech after training, near-end speech over it, the far-end talkers of the
+    // processor channels, and the answer tones
     function void voice_events(int f);
       mh_plant_channel plant;
       int channel;
+      foreach (noise_channels[i]) begin
+        if (f != talk_start_frames[i]) continue;
+        plant = plant_of(noise_channels[i]);
+        if (plant == null) return;
+        plant.set_far_kind(FarSpeech);
+        plant.far_talker.start_now();
+      end
       foreach (talk_channels[i]) begin
         channel = talk_channels[i];
         plant = plant_of(channel);
@@ -2429,11 +2522,12 @@ package mh_tb_tests_pkg;
       voice_plants();
       talkers = 0;
       foreach (talk_channels[i]) talkers[talk_channels[i]] = 1'b1;
-      tally = new(env.frame, talkers);
+      tally = new(env.frame, talkers, processors, SettledFrames);
       env.frame.observer = tally;
       note($sformatf(
-           "voice channels %s: double talk from frame %0d, answer tones from frame %0d, comfort noise after a 90 ms pause",
-           mh_tb_hex(voice), TalkNearFrame, first_tone));
+           "voice channels %s: double talk from frame %0d, answer tones from frame %0d, far-end talkers on processor channels %s from frames %0d to %0d",
+           mh_tb_hex(voice), TalkNearFrame, first_tone, mh_tb_hex(processors), SilenceFirstFrame,
+           SilenceLastFrame));
       set_channels(enable, wideband, freeze, bypass);
       write_check(`MH_REG_CH_NLP_ENABLE, nlp_enable);
       write_check(`MH_REG_CH_TONE_ENABLE, tone_enable);
@@ -2513,6 +2607,24 @@ package mh_tb_tests_pkg;
            tally.gate_samples,
            tally.noise_samples
            ));
+
+      // Report every processor channel and check the settled ones
+      for (int c = 0; c < env.num_channels; c++) begin
+        if (!processors[c]) continue;
+        tally.end_steady(c, env.frame.frames_accepted);
+        note($sformatf(
+             "processor channel %0d: %0d samples with the gate closed, %0d with comfort noise in Sout (%0d with comfort noise alone), %0d fits installed, longest undisturbed stretch %0d frames",
+             c,
+             tally.gate_records[c],
+             tally.mixed_records[c],
+             tally.noise_records[c],
+             env.frame.channel_model[c].nlp.installs,
+             tally.steady_longest[c]
+             ));
+        check(tally.steady_misses[c] == 0, $sformatf(
+              "processor channel %0d stayed undisturbed for %0d frames or more without closing its gate",
+              c, SettledFrames));
+      end
       note($sformatf(
            "maximum slot variation over %0d frames: %0d cycles", frames, env.frame.slot_variation()
            ));
