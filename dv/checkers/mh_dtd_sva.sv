@@ -40,6 +40,8 @@ module mh_dtd_sva #(
   localparam [AgeW-1:0] AgeMax = {AgeW{1'b1}};
   localparam [Channels-1:0] ChannelMask = {Channels{1'b1}} >> (Channels - NUM_CHANNELS);
   localparam integer ErleW = 16;
+  localparam integer TrackLsb = 20;
+  localparam integer TrackW = 4;
   localparam integer TrainedLsb = 24;
   localparam integer TrainedW = 8;
   localparam integer DbFracW = 8;
@@ -68,6 +70,13 @@ module mh_dtd_sva #(
   wire    [     ErleW-1:0] stat_erle;
   wire                     clear_record;
   wire                     best_trained;
+
+  // Adapting records since the channel's last clearing pass, which bound the
+  // tracking samples, and the smallest TRACK among them
+  int unsigned             adapt_count    [Channels];
+  reg     [    TrackW-1:0] least_track    [Channels];
+  wire    [    TrackW-1:0] record_track;
+  wire                     settled;
 
   // Context words written since the channel's last restart
   reg     [     Depth-1:0] written;
@@ -172,6 +181,36 @@ module mh_dtd_sva #(
     end
   end
 
+  // Count the adapting records after each clearing pass
+  assign record_track = cfg_dtd_ncc[TrackLsb+:TrackW];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (channel = 0; channel < Channels; channel = channel + 1) begin
+        adapt_count[channel] <= 0;
+        least_track[channel] <= {TrackW{1'b1}};
+      end
+    end else begin
+      if (rec_taken && !rec_missing && (rec_mode == `MH_MODE_CLEAR)) begin
+        adapt_count[rec_channel] <= 0;
+        least_track[rec_channel] <= {TrackW{1'b1}};
+      end else if (rec_taken && !rec_missing && (rec_mode == `MH_MODE_ADAPT)) begin
+        adapt_count[rec_channel] <= adapt_count[rec_channel] + 1;
+        if (record_track < least_track[rec_channel]) begin
+          least_track[rec_channel] <= record_track;
+        end
+      end
+      for (channel = 0; channel < Channels; channel = channel + 1) begin
+        if (chan_restart[channel]) begin
+          adapt_count[channel] <= 0;
+          least_track[channel] <= {TrackW{1'b1}};
+        end
+      end
+    end
+  end
+
+  assign settled = adapt_count[taken_channel] >= (32'd1 << least_track[taken_channel]);
+
   // Find rising freeze flags
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -270,6 +309,9 @@ module mh_dtd_sva #(
 
   a_freeze_rise_trained :
   assert property (@(posedge clk) disable iff (!rst_n) (freeze_rise != 32'd0) |-> best_trained);
+
+  a_freeze_rise_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) (freeze_rise != 32'd0) |-> settled);
 
   c_freeze_rise :
   cover property (@(posedge clk) disable iff (!rst_n) freeze_rise != 32'd0);
