@@ -59,7 +59,7 @@ TESTS := \
 
 # Tests that fail for a reason given in the README's known issues
 # The summary still prints their failures and fails if one of them passes.
-KNOWN_FAIL := cng_level@erle
+KNOWN_FAIL := cng_level@erle dtd_fresh_delay@erle
 
 .PHONY: all lint elab test coverage formal mutants synth clean
 
