@@ -47,41 +47,41 @@ module mh_dtd_sva #(
   localparam integer DbFracW = 8;
   localparam [ErleW-1:0] ErleNone = 16'h8000;
 
-  integer                  channel;
-  integer                  word;
+  integer                       channel;
+  integer                       word;
 
   // Record in progress
-  reg                      waiting_done;
-  reg                      waiting_finish;
-  reg     [      AgeW-1:0] done_age;
-  reg     [      AgeW-1:0] finish_age;
-  reg     [  `MH_CH_W-1:0] taken_channel;
-  reg                      taken_missing;
-  reg                      stat_seen;
-  reg                      epc_seen;
-  reg                      diverge_seen;
-  reg     [`MH_MODE_W-1:0] taken_mode;
-  reg     [  TrainedW-1:0] taken_trained;
+  reg                           waiting_done;
+  reg                           waiting_finish;
+  reg          [      AgeW-1:0] done_age;
+  reg          [      AgeW-1:0] finish_age;
+  reg          [  `MH_CH_W-1:0] taken_channel;
+  reg                           taken_missing;
+  reg                           stat_seen;
+  reg                           epc_seen;
+  reg                           diverge_seen;
+  reg          [`MH_MODE_W-1:0] taken_mode;
+  reg          [  TrainedW-1:0] taken_trained;
 
   // Highest ERLE reported since the channel's peak last restarted
-  reg     [     ErleW-1:0] best_erle      [Channels];
-  reg     [  Channels-1:0] freeze_prev;
-  wire    [  Channels-1:0] freeze_rise;
-  wire    [     ErleW-1:0] stat_erle;
-  wire                     clear_record;
-  wire                     best_trained;
+  reg          [     ErleW-1:0] best_erle      [Channels];
+  reg          [  Channels-1:0] freeze_prev;
+  wire         [  Channels-1:0] freeze_rise;
+  wire         [     ErleW-1:0] stat_erle;
+  wire                          clear_record;
+  wire                          best_trained;
 
   // Adapting records since the channel's last clearing pass, which bound the
   // tracking samples, and the smallest TRACK among them
-  int unsigned             adapt_count    [Channels];
-  reg     [    TrackW-1:0] least_track    [Channels];
-  wire    [    TrackW-1:0] record_track;
-  wire                     settled;
+  int unsigned                  adapt_count    [Channels];
+  reg          [    TrackW-1:0] least_track    [Channels];
+  wire         [    TrackW-1:0] record_track;
+  wire                          settled;
 
   // Context words written since the channel's last restart
-  reg     [     Depth-1:0] written;
-  wire                     ram_read;
-  wire                     ram_write;
+  reg          [     Depth-1:0] written;
+  wire                          ram_read;
+  wire                          ram_write;
 
   // Age the record in progress
   always @(posedge clk) begin
