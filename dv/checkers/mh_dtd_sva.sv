@@ -40,39 +40,48 @@ module mh_dtd_sva #(
   localparam [AgeW-1:0] AgeMax = {AgeW{1'b1}};
   localparam [Channels-1:0] ChannelMask = {Channels{1'b1}} >> (Channels - NUM_CHANNELS);
   localparam integer ErleW = 16;
+  localparam integer TrackLsb = 20;
+  localparam integer TrackW = 4;
   localparam integer TrainedLsb = 24;
   localparam integer TrainedW = 8;
   localparam integer DbFracW = 8;
   localparam [ErleW-1:0] ErleNone = 16'h8000;
 
-  integer                  channel;
-  integer                  word;
+  integer                       channel;
+  integer                       word;
 
   // Record in progress
-  reg                      waiting_done;
-  reg                      waiting_finish;
-  reg     [      AgeW-1:0] done_age;
-  reg     [      AgeW-1:0] finish_age;
-  reg     [  `MH_CH_W-1:0] taken_channel;
-  reg                      taken_missing;
-  reg                      stat_seen;
-  reg                      epc_seen;
-  reg                      diverge_seen;
-  reg     [`MH_MODE_W-1:0] taken_mode;
-  reg     [  TrainedW-1:0] taken_trained;
+  reg                           waiting_done;
+  reg                           waiting_finish;
+  reg          [      AgeW-1:0] done_age;
+  reg          [      AgeW-1:0] finish_age;
+  reg          [  `MH_CH_W-1:0] taken_channel;
+  reg                           taken_missing;
+  reg                           stat_seen;
+  reg                           epc_seen;
+  reg                           diverge_seen;
+  reg          [`MH_MODE_W-1:0] taken_mode;
+  reg          [  TrainedW-1:0] taken_trained;
 
   // Highest ERLE reported since the channel's peak last restarted
-  reg     [     ErleW-1:0] best_erle      [Channels];
-  reg     [  Channels-1:0] freeze_prev;
-  wire    [  Channels-1:0] freeze_rise;
-  wire    [     ErleW-1:0] stat_erle;
-  wire                     clear_record;
-  wire                     best_trained;
+  reg          [     ErleW-1:0] best_erle      [Channels];
+  reg          [  Channels-1:0] freeze_prev;
+  wire         [  Channels-1:0] freeze_rise;
+  wire         [     ErleW-1:0] stat_erle;
+  wire                          clear_record;
+  wire                          best_trained;
+
+  // Adapting records since the channel's last clearing pass, which bound the
+  // tracking samples, and the smallest TRACK among them
+  int unsigned                  adapt_count    [Channels];
+  reg          [    TrackW-1:0] least_track    [Channels];
+  wire         [    TrackW-1:0] record_track;
+  wire                          settled;
 
   // Context words written since the channel's last restart
-  reg     [     Depth-1:0] written;
-  wire                     ram_read;
-  wire                     ram_write;
+  reg          [     Depth-1:0] written;
+  wire                          ram_read;
+  wire                          ram_write;
 
   // Age the record in progress
   always @(posedge clk) begin
@@ -172,6 +181,36 @@ module mh_dtd_sva #(
     end
   end
 
+  // Count the adapting records after each clearing pass
+  assign record_track = cfg_dtd_ncc[TrackLsb+:TrackW];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (channel = 0; channel < Channels; channel = channel + 1) begin
+        adapt_count[channel] <= 0;
+        least_track[channel] <= {TrackW{1'b1}};
+      end
+    end else begin
+      if (rec_taken && !rec_missing && (rec_mode == `MH_MODE_CLEAR)) begin
+        adapt_count[rec_channel] <= 0;
+        least_track[rec_channel] <= {TrackW{1'b1}};
+      end else if (rec_taken && !rec_missing && (rec_mode == `MH_MODE_ADAPT)) begin
+        adapt_count[rec_channel] <= adapt_count[rec_channel] + 1;
+        if (record_track < least_track[rec_channel]) begin
+          least_track[rec_channel] <= record_track;
+        end
+      end
+      for (channel = 0; channel < Channels; channel = channel + 1) begin
+        if (chan_restart[channel]) begin
+          adapt_count[channel] <= 0;
+          least_track[channel] <= {TrackW{1'b1}};
+        end
+      end
+    end
+  end
+
+  assign settled = adapt_count[taken_channel] >= (32'd1 << least_track[taken_channel]);
+
   // Find rising freeze flags
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -270,6 +309,9 @@ module mh_dtd_sva #(
 
   a_freeze_rise_trained :
   assert property (@(posedge clk) disable iff (!rst_n) (freeze_rise != 32'd0) |-> best_trained);
+
+  a_freeze_rise_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) (freeze_rise != 32'd0) |-> settled);
 
   c_freeze_rise :
   cover property (@(posedge clk) disable iff (!rst_n) freeze_rise != 32'd0);
