@@ -248,6 +248,7 @@ module mh_nlp_tb #(
   longint frames = 0;
   longint longest_sout = 0;
   longint longest_refit = 0;
+  longint longest_step_refit = 0;
   longint refits_alone = 0;
   bit closed_last;
   longint busy_cycles = 0;
@@ -440,6 +441,9 @@ module mh_nlp_tb #(
         end
         if (refit_watch && cycle - last_taken > RecordBudget && cycle - close_cycle > longest_refit)
           longest_refit = cycle - close_cycle;
+        if (refit_watch && refit_limit == RefitBound && cycle - last_taken > RecordBudget &&
+            cycle - close_cycle > longest_step_refit)
+          longest_step_refit = cycle - close_cycle;
       end
 
       // Results of the record in flight, delivered for the next cycle
@@ -970,7 +974,8 @@ module mh_nlp_tb #(
              recip_requests, recip_stalled, restarts, resets, frames);
     $display("longest rec_taken to Sout %0d cycles, longest refit alone %0d cycles after its record",
              longest_sout, longest_refit);
-    $display("refits timed alone against %0d cycles %0d", RefitBound, refits_alone);
+    $display("refits timed alone against %0d cycles %0d, the longest %0d cycles after its record",
+             RefitBound, refits_alone, longest_step_refit);
     if (records_checked == 0) fail("no record checked");
     if (records_gated == 0 || records_full_noise == 0) fail("the gate never closed fully");
     if (records_ramping == 0 || records_fading == 0) fail("no ramp or fade was seen");
