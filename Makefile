@@ -21,8 +21,9 @@ UNIT_CHECKERS := dv/checkers/mh_filt_sva.sv dv/checkers/mh_mem_sva.sv
 NLP_RTL := $(addprefix $(RTL_DIR)/,mh_ram_sp.v mh_nlp_path.v mh_nlp_refit.v mh_nlp.v)
 NLP_TB := dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv dv/unit/mh_nlp_tb.sv
 NLP_CHECKERS := $(sort $(wildcard dv/checkers/mh_nlp*_sva.sv))
+SIM_OPT ?= -O2
 SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-	-Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
+	-Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=-O2
 RUN_FLAGS := +verilator+rand+reset+2
 COV_FLAGS :=
 COV_VLT = $(filter %.vlt,$(COV_FLAGS))

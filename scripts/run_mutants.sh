@@ -39,7 +39,10 @@ if [ "${1:-}" = --one ]; then
     nlp | nlpwide) target=$dir/nlpunit_$config/sim ;;
     *) target=$dir/sim_$config/sim ;;
   esac
-  if ! make --no-print-directory -s BUILD="$dir" RTL_DIR="$dir/rtl" "$target" > "$dir/build.log" 2>&1; then
+  # Build at -O1, because the compile of a mutant costs far more CPU than its run
+  echo "mutant: $id building $target" >&2
+  if ! make --no-print-directory -s BUILD="$dir" RTL_DIR="$dir/rtl" SIM_OPT="${MUTANT_OPT:--O1}" "$target" \
+    > "$dir/build.log" 2>&1; then
     echo "$id NOBUILD"
     exit 0
   fi
