@@ -189,14 +189,14 @@ synth:
 
 # Lay out the block or one unit on ASAP7 (outside CI)
 # A unit runs alone with UNIT and its size (make pnr UNIT=mh_frame
-# NUM_CHANNELS=8). Without UNIT every run of PNR_RUNS goes in turn.
+# NUM_CHANNELS=16). Without UNIT every run of PNR_RUNS goes in turn.
 UNIT ?=
 NUM_CHANNELS ?=
 MAX_TAPS ?=
 SLOT_FIRST ?=
 SLOT_PITCH ?=
 PNR_CORES ?= 4
-PNR_RUNS := mh_filt mh_mem mh_norm mh_frame mh_dtd mh_tone mh_nlp mh_regs
+PNR_RUNS := mh_filt mh_mem mh_norm mh_frame:NUM_CHANNELS=16 mh_dtd mh_tone mh_nlp mh_regs:NUM_CHANNELS=16
 PNR_SIZE = $(strip $(foreach name,NUM_CHANNELS MAX_TAPS SLOT_FIRST SLOT_PITCH,$(if $($(name)),$(name)=$($(name)))))
 space := $(eval) $(eval)
 comma := ,
