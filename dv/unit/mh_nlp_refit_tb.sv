@@ -134,7 +134,7 @@ module mh_nlp_refit_tb;
   int folds;
   int fresh_starts;
   int restarted_chains;
-  int flat_from_average;
+  int zero_from_average;
   int long_chains;
   int exact_timings;
   longint stall_cycles;
@@ -729,7 +729,7 @@ module mh_nlp_refit_tb;
       chain_length[block.channel] = shaped_before ? chain_length[block.channel] + 1 : 1;
       if (chain_length[block.channel] == 16) long_chains++;
     end
-    if (outcome != OutcomeCount && block.acf[0] <= 0 && shaped_before) flat_from_average++;
+    if (outcome != OutcomeCount && block.acf[0] <= 0 && shaped_before) zero_from_average++;
     if (outcome == OutcomeGuard) guard_orders[guard_order]++;
     if (lead >= 0 && lead < 22) left_shifts++;
     if (lead == 22) exact_shifts++;
@@ -872,7 +872,7 @@ module mh_nlp_refit_tb;
         guard_orders[4], guard_orders[5], guard_orders[6]);
     $display("averages: %0d started, %0d folds, %0d restarted, %0d reached 16 blocks",
              fresh_starts, folds, restarted_chains, long_chains);
-    $display("refits of R[0] = 0 from the average %0d", flat_from_average);
+    $display("refits of R[0] = 0 from the average %0d", zero_from_average);
     $display("normalization: left %0d, none %0d, right %0d; g = 0 %0d, g >= 2^18 %0d", left_shifts,
              exact_shifts, right_shifts, gain_zero, gain_large);
     $display("float checks %0d, largest excess error power %0.5f, a error %0.5f, g error %0.5f",
@@ -1059,7 +1059,7 @@ module mh_nlp_refit_tb;
     folds = 0;
     fresh_starts = 0;
     restarted_chains = 0;
-    flat_from_average = 0;
+    zero_from_average = 0;
     long_chains = 0;
     exact_timings = 0;
     waits = 0;
@@ -1095,7 +1095,7 @@ module mh_nlp_refit_tb;
     if (outcome_count[OutcomeFit] == 0) fail("no Levinson-Durbin fit accepted");
     if (outcome_count[OutcomeCount] == 0) fail("no block failed the count check");
     if (outcome_count[OutcomeFlat] == 0) fail("no block with R[0] = 0 met an empty average");
-    if (flat_from_average == 0) fail("no block with R[0] = 0 was refit from the average");
+    if (zero_from_average == 0) fail("no block with R[0] = 0 was refit from the average");
     if (fresh_starts == 0 || folds == 0 || restarted_chains == 0 || long_chains == 0)
       fail("an average was never started, folded, restarted or kept for 16 blocks");
     if (exact_timings == 0) fail("no six-order fit was timed");
