@@ -312,7 +312,9 @@ Tests
        there must be within 0.1 of the background's. The log also gives, per
        channel, the mean and spread of the lags of every block and fit refit
        while measuring, and the lags that the fits heard in Sout predict
-       (``+REFITS`` lists every refit)
+       (``+REFITS`` lists every refit). With seed 1 the levels differ by -0.47
+       to +0.71 dB and the largest lag difference is -0.085, at lag 2 of the
+       narrowband coloured channel
    * - ``nlp_gating``
      - mid
      - The gate closes on far-end speech and opens at its end and on double

@@ -431,9 +431,10 @@ package mh_tb_nlp_tests_pkg;
            channel, label, cng.background_db(channel), cng.noise_db(channel),
            cng.cn_count[channel], level));
       note($sformatf(
-           "channel %0d: normalized lags 1 and 2 of the background %.3f %.3f, of the comfort noise %.3f %.3f",
+           "channel %0d: normalized lags 1 and 2 of the background %.3f %.3f, of the comfort noise %.3f %.3f, differences %.3f %.3f",
            channel, cng.background_lag(channel, 1), cng.background_lag(channel, 2),
-           cng.noise_lag(channel, 1), cng.noise_lag(channel, 2)));
+           cng.noise_lag(channel, 1), cng.noise_lag(channel, 2), lag_difference[1],
+           lag_difference[2]));
       check(cng.cn_count[channel] >= MinNoiseSamples, $sformatf(
             "channel %0d: only %0d comfort-noise samples with the gate closed", channel,
             cng.cn_count[channel]));
