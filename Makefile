@@ -138,6 +138,7 @@ test_seed = $(or $(word 2,$(subst :, ,$(1))),1)
 coverage_args = $(if $(COV_FLAGS),+verilator+coverage+file+$(BUILD)/dat/$(subst :,_,$(1)).dat)
 TEST_LOGS := $(foreach t,$(TESTS),$(BUILD)/logs/$(subst :,_,$(t)).log)
 RUN_LOGS := $(patsubst $(BUILD)/%,$(RUN_BUILD)/%,$(TEST_LOGS))
+RUN_BINARIES := $(sort $(foreach t,$(TESTS),$(call binary,$(call test_name,$(t)),$(call test_config,$(t)))))
 COV_DATA := $(foreach t,$(TESTS),$(COV_BUILD)/dat/$(subst :,_,$(t)).dat)
 RUN_MAKE = $(MAKE) --no-print-directory -k -j $(JOBS) BUILD=$(1) \
 	COV_FLAGS="$(if $(COVERAGE),$(COV_RUN_FLAGS))"
@@ -152,9 +153,12 @@ endef
 $(foreach t,$(TESTS),$(eval $(call test_rule,$(t))))
 
 # Run every test, the float reference on the ERLE dumps, and summarize
+# Every binary is built before the first run, so that the runs start in list order
+# and the longest, at the head of the list, do not start last.
 test:
 	@rm -rf $(RUN_BUILD)/logs $(RUN_BUILD)/dump $(RUN_BUILD)/dat
 	@mkdir -p $(RUN_BUILD)/dat
+	@$(call RUN_MAKE,$(RUN_BUILD)) $(patsubst $(BUILD)/%,$(RUN_BUILD)/%,$(RUN_BINARIES)) || true
 	@$(call RUN_MAKE,$(RUN_BUILD)) $(RUN_LOGS) || true
 	@$(PYTHON) dv/model/ipnlms_float.py --summary $(RUN_BUILD)/dump/erle_*.txt > $(RUN_BUILD)/logs/ipnlms_float.log 2>&1; \
 		echo "EXIT $$?" >> $(RUN_BUILD)/logs/ipnlms_float.log
@@ -168,6 +172,7 @@ test:
 coverage: COVERAGE := 1
 coverage:
 	@mkdir -p $(COV_BUILD)/dat
+	@$(call RUN_MAKE,$(COV_BUILD)) $(patsubst $(BUILD)/%,$(COV_BUILD)/%,$(RUN_BINARIES)) || true
 	@$(call RUN_MAKE,$(COV_BUILD)) $(patsubst $(BUILD)/%,$(COV_BUILD)/%,$(TEST_LOGS)) || true
 	@rm -rf $(COV_BUILD)/annotate
 	@KNOWN_FAIL="$(KNOWN_FAIL)" scripts/summarize.sh $(COV_BUILD)/logs $(TESTS); tests=$$?; \
