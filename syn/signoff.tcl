@@ -29,34 +29,36 @@ if { [file exists $spef] } {
   report_line "parasitics global_route"
 }
 
-# Count cells and macros
+# Count cells and macros and their area
 set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
 set cells 0
 set macros 0
 set physical 0
+set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  set inst_area [expr { double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
   if { [$master isBlock] } {
     incr macros
+    set area [expr { $area + $inst_area }]
   } elseif { [$master getType] eq "CORE" } {
     incr cells
+    set area [expr { $area + $inst_area }]
   } else {
     incr physical
   }
 }
-puts "signoff: $cells cells, $macros macros, $physical physical-only cells"
+set core [$block getCoreArea]
+set core_area [expr { double([$core dx]) * [$core dy] / ($dbu * $dbu) }]
+set utilization [expr { 100.0 * $area / $core_area }]
+puts [format "signoff: %d cells, %d macros, %d physical-only cells, %.1f um2, %.1f%% of the core" \
+  $cells $macros $physical $area $utilization]
 report_line "cells $cells"
 report_line "macros $macros"
 report_line "physical_cells $physical"
-
-# Measure area and utilization
-set area_line [report_design_area]
-puts "signoff: $area_line"
-if { ![regexp {Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization} $area_line match area utilization] } {
-  error "unreadable design area line: $area_line"
-}
-report_line "area_um2 $area"
-report_line "utilization_percent $utilization"
+report_line [format "area_um2 %.1f" $area]
+report_line [format "utilization_percent %.1f" $utilization]
 
 # Count routed and unrouted signal nets
 set nets 0
@@ -79,8 +81,7 @@ report_line "signal_nets $nets"
 report_line "unrouted_nets $unrouted"
 
 # Find the worst setup and hold slack of every corner
-foreach corner [sta::corners] {
-  set name [$corner name]
+foreach name $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     puts "signoff: $check slack at corner $name"
     set path_ends [find_timing_paths -path_delay $delay -corner $name \
@@ -107,8 +108,7 @@ foreach corner [sta::corners] {
 }
 
 # Append the worst paths and the constraint check
-foreach corner [sta::corners] {
-  set name [$corner name]
+foreach name $::env(CORNERS) {
   report_line "\nWorst setup path at corner $name"
   report_checks -path_delay max -corner $name -fields {fanout cap slew} -digits 1 >> $report_file
   report_line "\nWorst hold path at corner $name"
