@@ -620,11 +620,12 @@ unreached.
 Running in CI
 -------------
 
-``.ci/run`` runs ``make lint``, ``make elab``, ``make test``, ``make coverage``,
-``make formal`` and ``make mutants`` in this order and stops at the first that
-fails. Coverage and the formal run start together after the tests, with the
-formal log printed when both have finished. The formal solver uses one core,
-so coverage gets the others.
+``.ci/run`` runs ``make lint`` and ``make elab``, then ``make test
+COVERAGE=1`` with ``make formal`` alongside, then ``make coverage`` and ``make
+mutants``, and stops at the first step that fails. The test run uses the
+instrumented binaries, so every test is simulated once and ``make coverage``
+reads the coverage files that the test run left, as long as the binaries are
+current. The formal solver uses one core, so the tests get the others.
 
 A test that fails for a known reason is listed in ``KNOWN_FAIL`` in the
 Makefile and in the known issues of the README. It still runs and its failing

@@ -1,0 +1,20 @@
+# Equivalence of mutant M30 with the original refit engine
+#
+# The mutant only widens a sign extension that the function truncates to its
+# own width. The refit's submodules are read as black boxes, because the
+# mutant changes neither their source nor their connections.
+
+[gold]
+read_verilog -lib -I@GOLD@ @GOLD@/mh_nlp_refit_shape.v @GOLD@/mh_nlp_refit_gain.v @GOLD@/mh_nlp_refit_recip.v @GOLD@/mh_nlp_refit_coef.v
+read_verilog -I@GOLD@ @GOLD@/mh_nlp_refit.v
+prep -top mh_nlp_refit
+
+[gate]
+read_verilog -lib -I@GATE@ @GATE@/mh_nlp_refit_shape.v @GATE@/mh_nlp_refit_gain.v @GATE@/mh_nlp_refit_recip.v @GATE@/mh_nlp_refit_coef.v
+read_verilog -I@GATE@ @GATE@/mh_nlp_refit.v
+prep -top mh_nlp_refit
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc yices
