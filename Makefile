@@ -67,6 +67,10 @@ TESTS := \
 # The summary still prints their failures and fails if one of them passes.
 KNOWN_FAIL := dtd_fresh_delay@erle
 
+# Cover points that no test reaches yet, listed in the README's known issues
+# make coverage prints them and fails if one of them is hit.
+KNOWN_UNHIT :=
+
 .PHONY: all lint elab test coverage formal mutants synth pnr gate clean
 
 all: lint elab test
@@ -177,7 +181,7 @@ coverage:
 	@rm -rf $(COV_BUILD)/annotate
 	@KNOWN_FAIL="$(KNOWN_FAIL)" scripts/summarize.sh $(COV_BUILD)/logs $(TESTS); tests=$$?; \
 		$(PYTHON) scripts/coverage_report.py --target $(COV_TARGET) --merged $(COV_BUILD)/merged.dat \
-		--annotate $(COV_BUILD)/annotate --cover-points dv/checkers/mh_cover_sva.sv $(COV_DATA); report=$$?; \
+		--annotate $(COV_BUILD)/annotate --cover-points dv/checkers/mh_cover_sva.sv --known-unhit "$(KNOWN_UNHIT)" $(COV_DATA); report=$$?; \
 		if [ $$tests -ne 0 ]; then echo "coverage: FAILED, a test failed"; fi; \
 		[ $$tests -eq 0 ] && [ $$report -eq 0 ]
 

@@ -62,6 +62,7 @@ def main():
     parser.add_argument("--merged", required=True)
     parser.add_argument("--annotate")
     parser.add_argument("--cover-points", help="checker file whose cover properties must all be hit")
+    parser.add_argument("--known-unhit", default="", help="cover points listed as not yet hit")
     parser.add_argument("data", nargs="+")
     args = parser.parse_args()
 
@@ -113,10 +114,23 @@ def main():
         hits = read_cover_hits(args.merged, args.cover_points)
         for name in names:
             print(f"cover: {name:40} {hits.get(name, 0)}")
-        missed = [name for name in names if hits.get(name, 0) == 0]
+        known = set(args.known_unhit.split())
+        missed = [name for name in names if hits.get(name, 0) == 0 and name not in known]
         for name in missed:
             print(f"cover: MISSED {name}")
-        print(f"cover: {len(names) - len(missed)} of {len(names)} cover points hit")
+
+        # Keep the list of known misses current
+        for name in sorted(known):
+            if name not in names:
+                print(f"cover: MISSED {name} is listed as known but is not a cover point")
+                missed.append(name)
+            elif hits.get(name, 0) == 0:
+                print(f"cover: known miss {name}")
+            else:
+                print(f"cover: MISSED {name} is listed as known but was hit")
+                missed.append(name)
+        unhit = [name for name in names if hits.get(name, 0) == 0]
+        print(f"cover: {len(names) - len(unhit)} of {len(names)} cover points hit")
         if not names:
             print(f"coverage: FAILED, no cover points in {args.cover_points}")
             missed = ["(none found)"]
@@ -128,10 +142,11 @@ def main():
         print(f"coverage: FAILED, {' and '.join(short)} below {args.target:g}%")
         status = 1
     if missed:
-        print(f"coverage: FAILED, {len(missed)} cover points missed")
+        print(f"coverage: FAILED, {len(missed)} cover points missed or listed wrongly")
         status = 1
     if status == 0:
-        print(f"coverage: passed, line and branch at or above {args.target:g}% and every cover point hit")
+        print(f"coverage: passed, line and branch at or above {args.target:g}% and every cover point hit"
+              + (f" except the {len(known)} known misses" if known else ""))
     return status
 
 
