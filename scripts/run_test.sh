@@ -4,7 +4,8 @@ log=$1
 shift
 name=$(basename "$log" .log)
 test=${name%%@*}
-limit=${TEST_TIMEOUT:-3600}
+# Allow the instrumented slot_2000 (about 40 minutes alone) a wide margin
+limit=${TEST_TIMEOUT:-5400}
 start=$(date +%s)
 
 echo "run: $name started"
