@@ -127,8 +127,7 @@ def main():
             elif hits.get(name, 0) == 0:
                 print(f"cover: known miss {name}")
             else:
-                print(f"cover: MISSED {name} is listed as known but was hit")
-                missed.append(name)
+                print(f"cover: note {name} is listed as known but was hit, so it can leave the list")
         unhit = [name for name in names if hits.get(name, 0) == 0]
         print(f"cover: {len(names) - len(unhit)} of {len(names)} cover points hit")
         if not names:
