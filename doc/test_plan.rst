@@ -398,7 +398,11 @@ cover points below. The line and branch figures of every file under ``rtl/``
 are folded over all parameter sets and instances, and every point that no run
 reached is named. The report fails below 90% of lines or of branches, when a
 cover point is not hit (each missed one is named), and when a test fails that
-is not a known failure. The merged data and annotated sources are left in
+is not a known failure. A cover point that no test reaches yet is listed in
+``KNOWN_UNHIT`` in the Makefile and in the README's known issues. The report
+names it as a known miss, and notes it when a run does reach it, so that it
+can leave the list. Three points are listed: ``c_processor_fit_lost``,
+``c_meet_restart_against_new_fit`` and ``c_meet_clear_and_diverge``. The merged data and annotated sources are left in
 ``build/cov``.
 
 Every test runs once for both its verdict and its coverage.

@@ -105,12 +105,12 @@ design review in [doc/design_review.rst](doc/design_review.rst).
 | Echo-path jump, time to 20 dB ERLE with the raised step and with MU alone | | 80 and 320 ms narrowband, 50 and 330 ms wideband | `make test` (`dtd_epc`) |
 | Echo-path jump during double talk, time to 20 dB after the double talk | | 70 ms narrowband, 50 ms wideband, no tap written while frozen | `make test` (`dtd_echo_jump`) |
 | False double talk in the first far-end burst after a loud near end, ERL 6 dB | | 64.8 ms (467 samples) | `make test` (`dtd_clipped_silent_far`) |
-| `make test` on 8 cores | 10 minutes | @TEST_TIME@ | `make test` |
+| `make test` on 8 cores | 10 minutes | not measured on an idle machine this time; `slot_2000` alone needs about 17 minutes of CPU plain and about 40 instrumented | `make test` |
 | Whole CI run on 2 cores | 60 minutes | not finished: stopped after 89 minutes and 6,158 s of CPU, with the builds and 29 of 50 runs done, on a machine with a load average of 16 to 28 | `taskset -c 0,1 bash .ci/run` |
 | Mutants | every row killed or proved | @MUTANTS@ | `make mutants` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
-| RTL line and branch coverage | 90% | @COVERAGE@ | `make coverage` |
-| Cover points of the test plan | every point hit | @COVER@ | `make coverage` |
+| RTL line and branch coverage | 90% | 99.4% lines (784 of 789), 98.0% branches (902 of 920), over every test except `slot_2000`, whose instrumented run was stopped on a loaded machine; exclusions with reasons in the test plan | `make coverage` |
+| Cover points of the test plan | every point hit | 72 of 75 hit over the same runs; the three others are listed in `KNOWN_UNHIT` | `make coverage` |
 | Cells and RAM macros, full size | | @CELLS@ | `make synth` |
 | Worst setup slack at the slow corner, before placement | 0 ps or more | @SLACK@ | `make synth` |
 | Netlist at 2 channels of 8 taps, `basic` against the reference model | passes | passes, 30 beats compared, 0 slot variation | `make gate` |
@@ -126,7 +126,9 @@ do not shrink with the channel count, so the units are laid out one by one.
 mh_frame and mh_regs run at 16 channels and every other unit at the shipped
 size.
 
-@PNR_TABLE@
+| Unit | Size | Cells | Macros | Area | Utilization | WC setup | WC hold | BC setup | BC hold | Routed nets | DRC |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| mh_filt | shipped | 25,855 | 0 | 3,411 um2 | 42.6% | +726 ps | +53 ps | +1,078 ps | +23 ps | 25,941 of 25,941 | 0 |
 
 The ERLE figure is echo power over residual echo power, with the near-end noise
 removed as the specification defines it. The `slot_2000` run carried 566
@@ -168,7 +170,12 @@ Tests that fail and targets that are missed:
   mh_nlp and mh_regs have not been laid out. Paths that pass straight through
   a unit (`rec_ready` to `rec_taken` in mh_filt) are false paths in the unit
   runs and are timed only by `make synth`.
-@UNHIT@
+- Three cover points of the test plan are not reached by any test and are
+  listed in `KNOWN_UNHIT`: a processor channel losing its fit
+  (`c_processor_fit_lost`), a restart while a new fit waits for its strobe
+  (`c_meet_restart_against_new_fit`) and a clearing pass that finds both a
+  register clear and a divergence clear pending (`c_meet_clear_and_diverge`).
+
 Weaknesses found and not fixed:
 
 - A loud near end keeps the detector's smoothed Sin power high, so the first
