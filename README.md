@@ -138,7 +138,7 @@ T0 and 582 just after) and 3,710 writes (393 in T0-1 and 366 in T0), among them
 about 300 each of enable, wideband, freeze, bypass and clear changes of random
 channels, 165 `CH_NLP_ENABLE` and 143 `CH_TONE_ENABLE` writes and 309 detector
 and processor settings, with random output stalls and 36 long ones. It also
-carried double talk in 1,834 frames and three tone disables each of the
+carried double talk in 1,433 frames and three tone disables each of the
 processor and of the canceller. Comfort noise plays on every processor channel,
 with 959 to 2,223 samples with the gate closed on the five undisturbed
 channels.
