@@ -105,20 +105,29 @@ design review in [doc/design_review.rst](doc/design_review.rst).
 | Echo-path jump, time to 20 dB ERLE with the raised step and with MU alone | | 80 and 320 ms narrowband, 50 and 330 ms wideband | `make test` (`dtd_epc`) |
 | Echo-path jump during double talk, time to 20 dB after the double talk | | 70 ms narrowband, 50 ms wideband, no tap written while frozen | `make test` (`dtd_echo_jump`) |
 | False double talk in the first far-end burst after a loud near end, ERL 6 dB | | 64.8 ms (467 samples) | `make test` (`dtd_clipped_silent_far`) |
-| `make test` on 8 cores | 10 minutes | not measured on an idle machine this time; `slot_2000` alone needs about 17 minutes of CPU plain and about 40 instrumented | `make test` |
+| `make test` on 8 cores | 10 minutes | not measured on an idle machine this time; `slot_2000` alone took 949 s of CPU plain | `make test` |
 | Whole CI run on 2 cores | 60 minutes | not finished: stopped after 89 minutes and 6,158 s of CPU, with the builds and 29 of 50 runs done, on a machine with a load average of 16 to 28 | `taskset -c 0,1 bash .ci/run` |
-| Mutants | every row killed or proved | @MUTANTS@ | `make mutants` |
+| Mutants | every row killed or proved | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 left the table (its line was rewritten), of 31 rows | `make mutants` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
 | RTL line and branch coverage | 90% | 99.4% lines (784 of 789), 98.0% branches (902 of 920), over every test except `slot_2000`, whose instrumented run was stopped on a loaded machine; exclusions with reasons in the test plan | `make coverage` |
 | Cover points of the test plan | every point hit | 72 of 75 hit over the same runs; the three others are listed in `KNOWN_UNHIT` | `make coverage` |
-| Cells and RAM macros, full size | | @CELLS@ | `make synth` |
-| Worst setup slack at the slow corner, before placement | 0 ps or more | @SLACK@ | `make synth` |
+| Cells and RAM macros, full size | | 252,902 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
+| Worst setup slack at the slow corner, before placement | 0 ps or more | +207 ps from `rst_n` to `s_apb_prdata`, through the unbuffered `rst_n` net (fanout 269), and +1,073 ps from a register or macro | `make synth` |
 | Netlist at 2 channels of 8 taps, `basic` against the reference model | passes | passes, 30 beats compared, 0 slot variation | `make gate` |
 | Netlist reset from unknown state in Icarus | every control output known after reset | all seven control outputs known in the first cycle after reset, and an APB read in that cycle completes | `make gate` |
 
 Synthesis by unit, at the slow corner before placement (`make synth`):
 
-@SYNTH_TABLE@
+| Unit | Cells | Macros | Worst slack | Worst slack from a register or macro |
+| --- | --- | --- | --- | --- |
+| mh_frame | 50,607 | 0 | +808 ps | +1,802 ps |
+| mh_mem | 6,151 | 32 | +751 ps | +1,839 ps |
+| mh_filt | 25,634 | 0 | +869 ps | +1,098 ps |
+| mh_norm | 37,896 | 0 | +693 ps | +1,255 ps |
+| mh_dtd | 13,814 | 1 | +652 ps | +1,513 ps |
+| mh_tone | 26,816 | 1 | +680 ps | +1,073 ps |
+| mh_nlp | 31,865 | 3 | +539 ps | +1,124 ps |
+| mh_regs | 60,119 | 0 | +618 ps | +1,531 ps |
 
 Layout by unit on ASAP7 at 2.604 ns, corners WC and BC (`make pnr`). The whole
 block at 2 channels of 64 taps still has 131,089 cells, because its datapaths
@@ -156,8 +165,9 @@ Tests that fail and targets that are missed:
   and model and RTL agree. The adaptation noise at the reset step size sets
   this floor. The channels at the target's noise level pass with 37.7 and
   38.7 dB. The test is listed in `KNOWN_FAIL`.
-- `make test` misses the ten-minute aim, because `slot_2000` needs about 0.5 s
-  of CPU a frame on one thread and twice that on instrumented binaries. Two
+- `make test` misses the ten-minute aim, because `slot_2000` alone took 949 s
+  of CPU on one thread for its 2,000 frames, and about twice that on
+  instrumented binaries. Two
   Verilator threads cost about four times the CPU on a loaded machine, so they
   are not used.
 - `.ci/run` on 2 cores exceeds 60 minutes. The Verilator builds (about 230 s of
@@ -166,8 +176,9 @@ Tests that fail and targets that are missed:
 - Layout: only mh_filt has passed. mh_mem missed on its first attempt (-399 ps
   setup at WC after clock-tree synthesis, 111 hold violations), because the
   clock insertion delay of about 1.15 ns across its 32 macros comes out of port
-  budgets measured from the ideal clock edge. @PNR_OPEN@ mh_dtd, mh_tone,
-  mh_nlp and mh_regs have not been laid out. Paths that pass straight through
+  budgets measured from the ideal clock edge. mh_norm (shipped size) and
+  mh_frame (16 channels) were still being routed when these figures were
+  taken, and mh_dtd, mh_tone, mh_nlp and mh_regs have not been laid out. Paths that pass straight through
   a unit (`rec_ready` to `rec_taken` in mh_filt) are false paths in the unit
   runs and are timed only by `make synth`.
 - Three cover points of the test plan are not reached by any test and are
