@@ -625,11 +625,13 @@ Running in CI
 -------------
 
 ``.ci/run`` runs ``make lint`` and ``make elab``, then ``make test
-COVERAGE=1`` with ``make formal`` alongside, then ``make coverage`` and ``make
-mutants``, and stops at the first step that fails. The test run uses the
+COVERAGE=1`` with ``make formal`` and ``make mutants`` alongside, then ``make
+coverage``, and fails when any of them fails. The test run uses the
 instrumented binaries, so every test is simulated once and ``make coverage``
 reads the coverage files that the test run left, as long as the binaries are
-current. The formal solver uses one core, so the tests get the others.
+current. The formal solver uses one core and the mutants half of the others,
+because the instrumented ``slot_2000`` runs alone on one core for most of the
+test step.
 
 A test that fails for a known reason is listed in ``KNOWN_FAIL`` in the
 Makefile and in the known issues of the README. It still runs and its failing

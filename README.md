@@ -82,8 +82,8 @@ needs Icarus Verilog.
 `make test` is the test command. CI runs `.ci/run`, which installs the Python
 packages and runs `make lint elab`, then `make test COVERAGE=1` (the tests on
 instrumented binaries, so that every test is simulated once) with `make formal`
-alongside, then `make coverage` on the runs that the tests left, then `make
-mutants`. Tests listed in `KNOWN_FAIL` and cover points listed in `KNOWN_UNHIT`
+and `make mutants` alongside, then `make coverage` on the runs that the tests
+left. Tests listed in `KNOWN_FAIL` and cover points listed in `KNOWN_UNHIT`
 in the Makefile still run and are printed, and they stand in the known issues
 below. The test plan is in [doc/test_plan.rst](doc/test_plan.rst) and the
 design review in [doc/design_review.rst](doc/design_review.rst).
