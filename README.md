@@ -9,31 +9,55 @@ background. Every channel's output leaves in a fixed slot of the 8 kHz frame,
 whatever the mode mix, the adaptation state, register traffic or a downstream
 stall.
 
+The RTL is Verilog-2005 with one clock domain, pipelined for 384 MHz in ASAP7.
+The SystemVerilog testbench checks it against a bit-exact transaction model.
+
+## Block diagram
+
 ```
-                 +-------------------------------------------------------+
- frame_strobe -->|  mh_frame                                             |
- s_rin  -------->|  input buffers -> job sequencer     output buffers -->|--> m_sout
- s_sin  -------->|  (sorted at the strobe)   |         slot table     -->|--> m_rout
-                 +---------------------------|-----------------^---------+
-                                             | job             | Sout
-                 +-------------+    +--------v--------+   +----+-------+
-                 |  mh_mem     |<-->|  mh_filt        |   |  mh_nlp    |
-                 |  4 coef and |    |  2 taps/cycle   |   |  gate, CNG,|
-                 |  4 history  |    |  IPNLMS pass    |   |  refit     |
-                 |  banks      |    +--------+--------+   +----^-------+
-                 +-------------+       ^     | record          |
-                                       |     +------+----------+----+
-                          step scalars |     |      |               |
-                                 +-----+-----v+ +---v-------+ +-----v-----+
-                                 |  mh_norm   | |  mh_dtd   | |  mh_tone  |
-                                 |  energy,   | |  Geigel,  | |  Goertzel,|
-                                 |  x'Gx step,| |  ERLE,    | |  phase    |
-                                 |  reciprocal| |  EPC      | |  reversal |
-                                 +------------+ +-----------+ +-----------+
-                 +-------------------------------------------------------+
- s_apb  <------->|  mh_regs: shadowed configuration, counters, statistics|--> irq
-                 +-------------------------------------------------------+
+                +--------------------------------------------------------------------------+
+                | mh_lec                                                                   |
+                |  +--------------------------------------------------------------------+  |
+frame_strobe -->|->| mh_frame                                                           |  |
+       s_rin -->|->| input buffers sorted at the swap, job sequencer,                   |->|--> m_sout
+       s_sin -->|->| output buffers, slot table                                         |->|--> m_rout
+                |  +--------------------------------------------------------------------+  |
+                |       | job              | job                                  ^        |
+                |       v                  v                                      |        |
+                |  +-----------+   +--------------+                               |        |
+                |  | mh_mem    |-->| mh_filt      |                               |        |
+                |  | 4 coef,   |   | IPNLMS pass, |                               | Sout   |
+                |  | 4 history |<--| 2 taps/cycle |                               |        |
+                |  +-----------+   +--------------+                               |        |
+                |             scalars  ^      | record                            |        |
+                |       +--------------|------+-------------+----------------+    |        |
+                |       v              |      v             v                v    |        |
+                |  +-----------+   +--------------+   +-----------+   +--------------+     |
+                |  | mh_dtd    |-->| mh_norm      |<--| mh_tone   |-->| mh_nlp       |     |
+                |  | Geigel,   |   | energy, step |   | Goertzel, |   | gate, CNG,   |     |
+                |  | NCC, ERLE |   | reciprocal   |   | reversal  |   | refit        |     |
+                |  +-----------+   +--------------+   +-----------+   +--------------+     |
+                |      |                  ^                               ^     ^          |
+                |      |                  +--------- reciprocal ----------+     |          |
+                |      +-------------------- freeze, ERLE ----------------------+          |
+                |                                                                          |
+                |  +--------------------------------------------------------------------+  |
+       s_apb <->|<>| mh_regs                                                            |  |
+                |  | APB registers, shadowed configuration, counters, statistics        |->|--> irq
+                |  +--------------------------------------------------------------------+  |
+                +--------------------------------------------------------------------------+
 ```
+
+Samples enter `mh_frame`, which stores each beat by channel and subframe and
+sorts the captured half at every accepted strobe. It then starts one job per
+expected sample. `mh_mem` reads the channel's coefficients and history two taps
+per cycle, and `mh_filt` updates each coefficient and uses it for the echo
+estimate in the same pass. The pass record goes to the four tail units.
+`mh_norm` tracks the far-end energy and computes the next step scalars,
+`mh_dtd` and `mh_tone` decide whether the next pass adapts, holds or is
+disabled, and `mh_nlp` writes the final Sout back to `mh_frame`, which sends
+Sout and Rout in the channel's slot. `mh_regs` holds the configuration, which
+reaches every unit, and collects the events and statistics.
 
 ## Features
 
@@ -57,8 +81,30 @@ stall.
   underrun, overrun, drop and late-handshake accounting, and detector and tone
   events posted at the next accepted strobe, all with exact event timing.
 
-The specification is [doc/interface.rst](doc/interface.rst). The register
-header for software is [include/mh_lec_regs.h](include/mh_lec_regs.h).
+## Interfaces
+
+| Interface | Signals | Description |
+| --- | --- | --- |
+| Clock and reset | `clk`, `rst_n` | One clock, synchronous active-low reset without an internal synchronizer |
+| Frame strobe | `frame_strobe` | One-cycle pulse that starts each 8 kHz frame |
+| Far-end input (Rin) | `s_rin_t*` | AXI4-Stream slave, 16-bit sample, TUSER `{channel[4:0], subframe}` |
+| Near-end input (Sin) | `s_sin_t*` | AXI4-Stream slave, same layout |
+| Echo-cancelled output (Sout) | `m_sout_t*` | AXI4-Stream master, same layout, one beat per sample in its channel's slot |
+| Far-end pass-through (Rout) | `m_rout_t*` | AXI4-Stream master, same layout and slot as Sout |
+| Registers | `s_apb_*` | 32-bit APB slave with a 12-bit byte address |
+| Interrupt | `irq` | Level interrupt |
+
+The size is set by the parameters `NUM_CHANNELS`, `MAX_TAPS`, `SLOT_FIRST` and
+`SLOT_PITCH`. The port widths do not change with them.
+
+Everything that is seen at the ports and registers is specified in the
+Mahina-LEC interface specification, which you will find in `doc/` together
+with the test plan and the design review. The specification also gives the
+bit-exact arithmetic, the unit interfaces and the outcome wherever two requests
+meet. Software can take the register addresses and fields from the register
+header `include/mh_lec_regs.h`. Note that `rst_n` must come from your own reset
+synchronizer through a buffered tree, as the specification's Reset section
+states.
 
 ## Build and test
 
@@ -79,14 +125,13 @@ needs Icarus Verilog.
 | `make pnr` | Layout of each unit on ASAP7, or of one with `UNIT=` and sizes (not in CI) |
 | `make gate` | Netlist at 2 channels of 8 taps: `basic` in Verilator and a reset test from X in Icarus (not in CI) |
 
-`make test` is the test command. CI runs `.ci/run`, which installs the Python
-packages and runs `make lint elab`, then `make test COVERAGE=1` (the tests on
-instrumented binaries, so that every test is simulated once) with `make formal`
-and `make mutants` alongside, then `make coverage` on the runs that the tests
-left. Tests listed in `KNOWN_FAIL` and cover points listed in `KNOWN_UNHIT`
-in the Makefile still run and are printed, and they stand in the known issues
-below. The test plan is in [doc/test_plan.rst](doc/test_plan.rst) and the
-design review in [doc/design_review.rst](doc/design_review.rst).
+`make test` is the test command. Every build goes to `build/`. CI runs
+`.ci/run`, which installs the Python packages and runs `make lint elab`, then
+`make test COVERAGE=1` (the tests on instrumented binaries, so that every test
+is simulated once) with `make formal` and `make mutants` alongside, then
+`make coverage` on the runs that the tests left. Tests listed in `KNOWN_FAIL`
+and cover points listed in `KNOWN_UNHIT` in the Makefile still run and are
+printed, and they stand in the known issues below.
 
 ## Measured results
 
@@ -104,17 +149,31 @@ design review in [doc/design_review.rst](doc/design_review.rst).
 | Pulse-train far end (voiced speech), ERLE in the last 100 ms | converges | 44.2 to 48.0 dB | `make test` (`pulse_far_end`) |
 | Echo-path jump, time to 20 dB ERLE with the raised step and with MU alone | | 80 and 320 ms narrowband, 50 and 330 ms wideband | `make test` (`dtd_epc`) |
 | Echo-path jump during double talk, time to 20 dB after the double talk | | 70 ms narrowband, 50 ms wideband, no tap written while frozen | `make test` (`dtd_echo_jump`) |
-| False double talk in the first far-end burst after a loud near end, ERL 6 dB | | 64.8 ms (467 samples) | `make test` (`dtd_clipped_silent_far`) |
-| `make test` on 8 cores | 10 minutes | not measured on an idle machine this time; `slot_2000` alone took 949 s of CPU plain | `make test` |
-| Whole CI run on 2 cores | 60 minutes | not finished: stopped after 89 minutes and 6,158 s of CPU, with the builds and 29 of 50 runs done, on a machine with a load average of 16 to 28 | `taskset -c 0,1 bash .ci/run` |
+| False double talk in the first far-end burst after a loud near end, ERL 6 dB | | 64.8 ms (467 samples flagged) | `make test` (`dtd_clipped_silent_far`) |
+| `make test` on 8 cores | 10 minutes | Not measured on an idle machine. `slot_2000` alone took 949 s of CPU without instrumentation | `make test` |
+| Whole CI run on 2 cores | 60 minutes | Not finished. Stopped after 89 minutes and 6,158 s of CPU, with the builds and 29 of 50 runs done, on a machine with a load average of 16 to 28 | `taskset -c 0,1 bash .ci/run` |
 | Mutants | every row killed or proved | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 left the table (its line was rewritten), of 31 rows | `make mutants` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
-| RTL line and branch coverage | 90% | 99.4% lines (784 of 789), 98.0% branches (902 of 920), over every test except `slot_2000`, whose instrumented run was stopped on a loaded machine; exclusions with reasons in the test plan | `make coverage` |
-| Cover points of the test plan | every point hit | 72 of 75 hit over the same runs; the three others are listed in `KNOWN_UNHIT` | `make coverage` |
+| RTL line and branch coverage | 90% | 99.4% lines (784 of 789), 98.0% branches (902 of 920), over every test except `slot_2000`, whose instrumented run was stopped on a loaded machine. The exclusions and their reasons are in the test plan | `make coverage` |
+| Cover points of the test plan | every point hit | 72 of 75 hit over the same runs. The three others are listed in `KNOWN_UNHIT` | `make coverage` |
 | Cells and RAM macros, full size | | 252,902 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
 | Worst setup slack at the slow corner, before placement | 0 ps or more | +207 ps from `rst_n` to `s_apb_prdata`, through the unbuffered `rst_n` net (fanout 269), and +1,073 ps from a register or macro | `make synth` |
 | Netlist at 2 channels of 8 taps, `basic` against the reference model | passes | passes, 30 beats compared, 0 slot variation | `make gate` |
 | Netlist reset from unknown state in Icarus | every control output known after reset | all seven control outputs known in the first cycle after reset, and an APB read in that cycle completes | `make gate` |
+
+The ERLE figure is echo power over residual echo power, with the near-end noise
+removed as the specification defines it.
+
+The `slot_2000` run carried 566 missing samples, 312 duplicate beats, 582 swaps
+with unexpected entries, 579 input beats in T0-1 and 605 in T0, 11,050 register
+reads (615 in T0-1, 626 in T0 and 582 just after) and 3,710 writes (393 in T0-1
+and 366 in T0). Among the writes were about 300 each of enable, wideband,
+freeze, bypass and clear changes of random channels, 165 `CH_NLP_ENABLE` and
+143 `CH_TONE_ENABLE` writes and 309 detector and processor settings. The
+outputs saw random stalls and 36 long ones. The run also carried double talk in
+1,433 frames and three tone disables each of the processor and of the
+canceller. Comfort noise plays on every processor channel, with 959 to 2,223
+samples with the gate closed on the five undisturbed channels.
 
 Synthesis by unit, at the slow corner before placement (`make synth`):
 
@@ -139,55 +198,43 @@ size.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | mh_filt | shipped | 25,855 | 0 | 3,411 um2 | 42.6% | +726 ps | +53 ps | +1,078 ps | +23 ps | 25,941 of 25,941 | 0 |
 
-The ERLE figure is echo power over residual echo power, with the near-end noise
-removed as the specification defines it. The `slot_2000` run carried 566
-missing samples, 312 duplicate beats, 582 swaps with unexpected entries, 579
-input beats in T0-1 and 605 in T0, 11,050 register reads (615 in T0-1, 626 in
-T0 and 582 just after) and 3,710 writes (393 in T0-1 and 366 in T0), among them
-about 300 each of enable, wideband, freeze, bypass and clear changes of random
-channels, 165 `CH_NLP_ENABLE` and 143 `CH_TONE_ENABLE` writes and 309 detector
-and processor settings, with random output stalls and 36 long ones. It also
-carried double talk in 1,433 frames and three tone disables each of the
-processor and of the canceller. Comfort noise plays on every processor channel,
-with 959 to 2,223 samples with the gate closed on the five undisturbed
-channels.
-
 ## Known issues
 
 This is not yet a release: the layout of four units has not been run, and the
 items below are open.
 
-Tests that fail and targets that are missed:
-
-- `dtd_fresh_delay@erle` fails. With near-end noise 30 dB below the far end
-  (20 dB above the ERLE target's noise level), the narrowband channel dips to
-  29.3 dB in one 10 ms window after 1 s (mean 31.7 dB). No double talk occurs
-  and model and RTL agree. The adaptation noise at the reset step size sets
-  this floor. The channels at the target's noise level pass with 37.7 and
-  38.7 dB. The test is listed in `KNOWN_FAIL`.
+- `dtd_fresh_delay@erle` fails and is listed in `KNOWN_FAIL`. With near-end
+  noise 30 dB below the far end (20 dB above the ERLE target's noise level),
+  the narrowband channel dips to 29.3 dB in one 10 ms window after 1 s (mean
+  31.7 dB). No double talk occurs and model and RTL agree, so the adaptation
+  noise at the reset step size sets this floor. The channels at the target's
+  noise level pass with 37.7 and 38.7 dB.
 - `make test` misses the ten-minute aim, because `slot_2000` alone took 949 s
   of CPU on one thread for its 2,000 frames, and about twice that on
-  instrumented binaries. Two
-  Verilator threads cost about four times the CPU on a loaded machine, so they
-  are not used.
-- `.ci/run` on 2 cores exceeds 60 minutes. The Verilator builds (about 230 s of
-  CPU each for 10 test binaries and the mutants) and the instrumented runs
-  dominate.
-- Layout: only mh_filt has passed. mh_mem missed on its first attempt (-399 ps
+  instrumented binaries. Two Verilator threads cost about four times the CPU on
+  a loaded machine, so they are not used.
+- `.ci/run` on 2 cores exceeds 60 minutes, because the Verilator builds (about
+  230 s of CPU each for 10 test binaries and the mutants) and the instrumented
+  runs dominate.
+- Only mh_filt has passed layout. mh_mem missed on its first attempt (-399 ps
   setup at WC after clock-tree synthesis, 111 hold violations), because the
   clock insertion delay of about 1.15 ns across its 32 macros comes out of port
   budgets measured from the ideal clock edge. mh_norm (shipped size) and
   mh_frame (16 channels) were still being routed when these figures were
-  taken, and mh_dtd, mh_tone, mh_nlp and mh_regs have not been laid out. Paths that pass straight through
-  a unit (`rec_ready` to `rec_taken` in mh_filt) are false paths in the unit
-  runs and are timed only by `make synth`.
-- Three cover points of the test plan are not reached by any test and are
-  listed in `KNOWN_UNHIT`: a processor channel losing its fit
+  taken, and mh_dtd, mh_tone, mh_nlp and mh_regs have not been laid out. Paths
+  that pass straight through a unit (`rec_ready` to `rec_taken` in mh_filt)
+  are false paths in the unit runs and are timed only by `make synth`.
+- Three cover points of the test plan are listed in `KNOWN_UNHIT`, because no
+  test reaches them: a processor channel losing its fit
   (`c_processor_fit_lost`), a restart while a new fit waits for its strobe
   (`c_meet_restart_against_new_fit`) and a clearing pass that finds both a
   register clear and a divergence clear pending (`c_meet_clear_and_diverge`).
+- The coverage figures leave out `slot_2000`, because its instrumented run was
+  stopped on a loaded machine.
 
-Weaknesses found and not fixed:
+## Limitations
+
+These weaknesses were found and are not fixed.
 
 - A loud near end keeps the detector's smoothed Sin power high, so the first
   far-end burst after it sees about 65 ms of false double talk at ERL 6 dB.
@@ -195,11 +242,11 @@ Weaknesses found and not fixed:
   lockout that the settling count fixes, because max|x| is large and the echo
   rarely passes the Geigel test there. The lockout and its fix show in
   `dtd_clipped_silent_far` at the mid size, which runs from enable.
-- A background sample needs about twice the tail length of far-end silence
-  (the far-end flag drops L samples after the last far-end sample, and the
-  quiet count needs L more), so pauses shorter than about 128 ms never update
-  the comfort-noise fit. `FAR_FLOOR` = 0 is legal and makes every far end
-  permanently active, so no fit is possible with it.
+- A background sample needs about twice the tail length of far-end silence,
+  because the far-end flag drops L samples after the last far-end sample and
+  the quiet count needs L more. Pauses shorter than about 128 ms therefore never
+  update the comfort-noise fit. `FAR_FLOOR` = 0 is legal and makes every far
+  end permanently active, so no fit is possible with it.
 - The narrowband coloured background's lag 2 reads about 0.04 low in the
   comfort noise, from the bias of 80-sample block estimates, so `cng_level`
   keeps a small margin to its limit of 0.1.
@@ -215,7 +262,7 @@ Weaknesses found and not fixed:
   was rewritten with the register file's read path, so that row has left the
   table.
 - The gate-level `basic` run processes only 18 samples, starts from Verilator's
-  random initial values rather than X, and binds no checkers. The worst setup
-  path before placement runs from the `rst_n` port, which the integrator must
-  deliver from a synchronizer through a buffered tree (see Reset in the
-  specification).
+  random initial values rather than X, and binds no checkers.
+- The worst setup path before placement runs from the `rst_n` port, which the
+  integrator must deliver from a synchronizer through a buffered tree (see
+  Reset in the specification).
