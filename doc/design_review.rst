@@ -26,14 +26,19 @@ First review
      - Serious
      - A job starts only with a credit, returned when the tail takes the record.
        The per-channel ready bits reset to nothing outstanding.
-     - ``small_wideband``, ``frame_load_wb``
+     - ``small_wideband`` runs every channel wideband at two channels of
+       eight taps for 300 frames and accounts for every Sout beat.
+       ``frame_load_wb`` runs a full frame of 32 wideband channels. The
+       job-credit assertion is bound in every top-level run.
    * - R2
      - RAM-held state after reset is garbage, so old coefficients and history
        leak into the first samples of a channel.
      - Serious
      - Reset, enable and mode change restart the channel: history is masked by
        a fill count, energy is zeroed and the coefficients are clear-pending.
-     - ``basic`` and every test from random initial state, ``enable_disable``
+     - Every test starts from random initial state and compares every beat
+       with the model from the first frame on. ``enable_disable`` restarts
+       channels by enable and mode changes in mid-traffic.
    * - R3
      - Subframe 1 beats that arrive before the strobe which makes a channel
        wideband are discarded as unexpected, so the first wideband frame
@@ -41,14 +46,19 @@ First review
      - Serious
      - Every beat is stored with a written bit and entries are sorted at the
        swap by the configuration that becomes active there.
-     - ``mode_switch_all``, ``enable_disable``
+     - ``mode_switch_all`` sends subframe 1 beats in the frame before every
+       channel turns wideband and reads no missing sample or unexpected
+       entry after the switch. ``enable_disable`` does the same for one
+       channel enabled as wideband in mid-frame.
    * - R4
      - A disabled or narrowbanded channel replays stale output entries in its
        slots for ever.
      - Serious
      - Every valid bit of the new write half is cleared at each accepted strobe,
        and both halves at reset.
-     - ``enable_disable``
+     - ``enable_disable`` disables a channel and turns another from wideband
+       to narrowband, and the scoreboard fails on any beat in a slot that
+       the model leaves empty.
    * - R5
      - A clear requested during double talk or a tone disable writes the taps
        of a frozen or disabled channel.
@@ -65,19 +75,23 @@ First review
      - Serious
      - Background and autocorrelations are taken only in near-end silence with
        the far end inactive for a whole tail.
-     - ``cng_level``
+     - ``cng_level`` measures the comfort-noise level against the plant's
+       background on channels with far-end spurts at ERL 6 dB.
    * - R7
      - The frame budget omitted the tail of the last record, strobe
        registering and pass parity.
      - Minor
      - Budget corrected. The frame load is measured.
-     - ``frame_load_wb``
+     - ``frame_load_wb`` measures the frame load of 32 wideband channels
+       against its target.
    * - R8
      - A beat held across a stall completes late, so slots measured at the
        handshake move.
      - Minor
      - A slot is the cycle in which tvalid rises. Late handshakes are counted.
-     - ``long_stall``, slot checker in every top-level run
+     - ``long_stall`` stalls the sinks for long stretches and checks the
+       drops, the late handshakes and every later slot. The slot checker
+       runs in every top-level run.
    * - R9
      - With a silent far end the correlation test never confirms double talk
        and ERLE tracking reports an echo-path change.
@@ -85,13 +99,16 @@ First review
      - Adaptation freezes while the far end is inactive, the double-talk flag
        is clear and every tracker holds, and the correlation test confirms an
        echo estimate with no power.
-     - ``clipped_near_silent_far``, ``dtd_clipped_silent_far``
+     - ``clipped_near_silent_far`` checks that the channel is frozen and
+       writes no coefficient. ``dtd_clipped_silent_far`` checks that no
+       double talk, EPC or divergence is declared under the clipping.
    * - R10
      - At an ERL of 20 dB the conventional ERLE is capped near 30 dB by the
        near-end noise.
      - Minor
      - The target ERLE removes the plant's noise from the residual.
-     - ``erle``
+     - ``erle`` measures ERLE with the plant's near-end noise removed from
+       the residual.
    * - R11
      - An asynchronous frame sync moves every slot by a cycle.
      - Minor
@@ -100,8 +117,9 @@ First review
    * - R12
      - Clearing a counter against its snapshot loses or repeats counts.
      - Minor
-     - Superseded by S5: counters have no clear.
-     - ``port_errors``, ``random_traffic``
+     - Superseded by S5, so counters have no clear.
+     - ``port_errors`` and ``random_traffic`` compare every counter read
+       with the model's count.
 
 Second review
 -------------
@@ -122,7 +140,9 @@ Second review
      - Serious
      - The step uses the true x'Gx, formed from E(n) and the pass sum of
        ``|h| x^2``. The floating-point reference uses the same equations.
-     - ``pulse_far_end``, ``erle``
+     - ``pulse_far_end`` converges on a pulse-train far end. ``erle`` holds
+       the fixed point within 1 dB of the floating-point IPNLMS, which uses
+       the same equations.
    * - S2
      - A 10 ms block with a single qualifying sample gives an unstable or flat
        comfort-noise filter.
@@ -130,27 +150,32 @@ Second review
      - Lag products count only when both samples qualify. A minimum count of
        qualifying samples and a reflection-coefficient guard keep the previous
        fit.
-     - ``nlp`` (blocks below MIN_QUALIFY), ``refit`` (guard trips at every
-       order), ``cng_tone_background``
+     - ``nlp`` (blocks below MIN_QUALIFY), ``refit`` (fails unless the guard
+       trips at order 1 or 2 and at one of orders 3 to 6),
+       ``cng_tone_background`` (an ill-conditioned tone background stays
+       within 6 dB)
    * - S3
      - A gap in Sin drives the ERLE estimate negative and the divergence clear
        erases a converged filter.
      - Serious
      - Every tracker holds on a sample with a missing input.
-     - ``dtd_sin_gap``
+     - ``dtd_sin_gap`` stops Sin for 300 ms on converged channels and reads
+       no clear, EPC or divergence, and ERLE above 20 dB once Sin returns.
    * - S4
      - A phase reversal in the middle of a Goertzel block cancels that block,
        so no reversal is ever seen.
      - Serious
      - A single weak block inside a tone is bridged by comparing the blocks on
        either side.
-     - ``tone_detect`` (every reversal in the middle of a block)
+     - ``tone_detect`` puts every reversal in the middle of a block and
+       requires REVERSAL within 30 ms of the first one.
    * - S5
      - Clearing a live counter after reading its snapshot loses the events in
        between, or counts them twice.
      - Minor
      - Counters are free-running and have no clear.
-     - ``port_errors``, ``random_traffic``
+     - ``port_errors`` and ``random_traffic`` compare every counter read
+       with the model's count.
 
 Third review
 ------------
@@ -175,13 +200,16 @@ top level, and T9 in a later detector test.
        the comfort noise reads 2.7 dB high.
      - Serious
      - The excitation is rounded.
-     - ``cng_level`` (coloured background), ``cng_check``
+     - ``cng_level`` (level on a coloured background), ``cng_check``
+       (comfort-noise power of every fit within 0.5 dB of ``bg/64``)
    * - T2
      - Before the first refit of a channel whose far end talks first, the gate
        closes onto a filter with zero gain and Sout is digital silence.
      - Serious
      - The gate closes only once a refit has set the level.
-     - ``nlp``, ``cng_refit_timing``
+     - ``nlp`` checks every Sout write and ``nlp_stat`` value against the
+       processor model from each restart on. ``cng_refit_timing`` checks
+       the frame from which the first fit is used.
    * - T3
      - At two channels of eight taps the engine can go idle before the
        processor has written the context of its last record, so a restart at
@@ -189,20 +217,27 @@ top level, and T9 in a later detector test.
      - Serious
      - ``nlp_busy`` covers every record from ``rec_taken`` to its last context
        write, and any refit it starts.
-     - ``nlp``, ``make formal`` (idle cover with ``nlp_busy``)
+     - ``nlp`` checks that ``nlp_busy`` is high from the cycle after
+       ``rec_taken`` and low within 200 cycles of the last record. In
+       ``make formal`` a cover reaches a first idle cycle that waited for
+       ``nlp_busy``, and the progress proof holds with ``nlp_busy`` driven
+       freely.
    * - T4
      - A background that falls to silence, or a block rejected by the guard,
        keeps the old comfort-noise level.
      - Minor
      - A block with enough qualifying samples always sets the level, with a
        flat filter when a step is rejected or the channel has no average yet.
-     - ``nlp``, ``refit``
+     - ``nlp`` and ``refit`` check refits that fall back to a flat filter
+       against their models, and ``refit`` includes R[0] = 0.
    * - T5
      - A zero FADE or RELEASE never finishes its switch, so a bypass never
        reaches Sin.
      - Minor
      - A zero step is taken as a whole step.
-     - ``nlp`` (random ramp steps, zero ATTACK included)
+     - ``nlp`` draws random ramp and fade steps and checks every Sout against
+       the model. Zero is drawn on purpose only for ATTACK, and a zero FADE
+       or RELEASE comes up only by chance.
    * - T6
      - A unit that writes no flags for a missing record may omit its done
        pulse, which stalls the channel's next pass and the frame.
@@ -215,14 +250,17 @@ top level, and T9 in a later detector test.
        and a 32-tap channel reached 0.6 dB ERLE after 150 ms.
      - Serious
      - A hit is confirmed only once the channel's ERLE has reached TRAINED.
-     - ``dtd_double_talk``, ``erle``, ``basic``
+     - ``dtd_double_talk`` has a channel at ERL 6 dB whose echo alone trips
+       the Geigel test, and its confirmations are held to the model.
+       ``erle`` converges at ERL 6 to 20 dB.
    * - T8
      - A clear requested while a channel is held leaves it clear-pending with
        zero coefficients, so hits confirm and the clear waits for the
        hangover after the hold ends.
      - Minor
      - No hit is confirmed on a pass with zero coefficients.
-     - ``clear_while_frozen``
+     - ``clear_while_frozen`` holds a clear while frozen and while bypassed
+       and compares every beat and register with the model.
    * - T9
      - A channel enabled ahead of its echo tracks ERLE on near-end noise
        alone. A single tracking sample in which the echo estimate cancels
@@ -235,7 +273,9 @@ top level, and T9 in a later detector test.
      - Serious
      - The ERLE peak counts only from the 2^TRACK-th tracking sample after
        the clearing pass.
-     - ``dtd_clipped_silent_far`` (no early clear), ``dtd_fresh_delay``
+     - ``dtd_clipped_silent_far`` runs from enable without an early clear,
+       and reaches 20 dB ERLE before the clipping. ``dtd_fresh_delay``
+       runs the case at the full tail, where the lockout does not appear.
 
 Comfort-noise shape and refit bound
 -----------------------------------
@@ -265,7 +305,10 @@ autocorrelation per channel in its own RAM.
      - Every block with enough qualifying samples is normalized and folded
        into a recursive average with the shift 3, and the fit is taken from
        the average. The level still comes from ``bg``.
-     - ``cng_level``, ``refit``, ``nlp``
+     - ``cng_level`` holds the normalized lags 1 and 2 of the comfort noise
+       within 0.1 of the background's. ``refit`` checks the average against
+       the bench's own copy, and ``nlp`` its folding and restarts against
+       the model.
    * - C2
      - The refit engine promised its result 1,000 cycles after its start,
        which comes 10 cycles after the closing record, so the bound of 1,000
