@@ -201,7 +201,8 @@ top level, and T9 in a later detector test.
      - Serious
      - The excitation is rounded.
      - ``cng_level`` (level on a coloured background), ``cng_check``
-       (comfort-noise power of every fit within 0.5 dB of ``bg/64``)
+       (comfort-noise power within 0.5 dB of ``bg/64`` for every fit with
+       ``g`` of 64 or more)
    * - T2
      - Before the first refit of a channel whose far end talks first, the gate
        closes onto a filter with zero gain and Sout is digital silence.

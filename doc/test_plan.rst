@@ -98,7 +98,10 @@ milliseconds and the far end counts as quiet 4 ms after it stops.
 
 The processor bench runs with 4 channels of 16 taps (``nlp``) and with 32
 channels of 8 taps (``nlpwide``), so that every frame phase from 0 to 31 closes
-a block.
+a block. The filter bench runs with 32 channels of 1,024 taps (``unit``) and
+with 2 channels of 8 taps (``unitsmall``), and the refit bench with 32 channels
+(``unitrefit``). The set ``model`` is the reference model's self-test, which
+uses no RTL.
 
 The detector and tone tests run at the mid set with three to six channels
 enabled, so that the strobe period can be cut to 3,500 or 4,000 cycles and a
@@ -316,7 +319,7 @@ Tests
        are held to a floating-point Levinson-Durbin (prediction error power
        within 1%, each coefficient within 0.05, ``g`` within 1%)
    * - ``cng_check``
-     - model
+     - Python
      - Every refit of the ``nlp`` runs repeated bit-exactly in Python,
        including the smoothed autocorrelation, which must carry over from the
        channel's previous refit unless a restart cleared it. A floating-point
@@ -326,6 +329,10 @@ Tests
        prediction error power within 0.1 dB when it is at least 1/16 of
        R[0]). Every accepted filter is stable, and the comfort-noise power of
        the fit is within 0.5 dB of ``bg/64`` when ``g`` is 64 or more
+   * - ``ipnlms_float``
+     - Python
+     - The floating-point IPNLMS in NumPy and SciPy on the sample dumps of
+       ``erle``, with the window and bound of that row
    * - ``cng_level``
      - erle
      - Comfort-noise level target at ERL 6 dB with far-end spurts and pauses,
@@ -362,6 +369,10 @@ Tests
        comfort noise never reaches full scale and stays within 6 dB of the
        background
 
+``cng_check`` and ``ipnlms_float`` are Python checks that ``make test`` runs on
+the dumps once the simulations have finished. They are not in the Makefile's
+test list, but the summary counts them like tests.
+
 Assertions
 ----------
 
@@ -374,7 +385,6 @@ Bound checkers carry the protocol rules and the invariants in every run:
 * No coefficient or history bank sees two accesses in one cycle.
 * The job credit, the tail's one-record-at-a-time rule, the 128-cycle scalar
   budget and the 200-cycle record budget.
-
 * No context word of the double-talk detector, the tone disabler or the
   nonlinear processor is read before the channel's record has written it since
   the channel last became fresh (the bound checkers of ``mh_dtd``, ``mh_tone``
@@ -387,7 +397,10 @@ Mutants
 RTL and runs the test named in its row. These are deliberate test bugs that
 never enter the product. A mutant is killed when its test fails or the
 testbench's cycle watchdog ends it. A build error is not a kill, and such a row
-leaves the table.
+leaves the table, as does a row whose line is gone. A mutant that no test can
+kill is proved equivalent with eqy instead, from a script in ``dv/mutants``
+named after its row, and is then not simulated. At most two rows are waived,
+each with its reason in ``dv/mutants/waivers.txt``.
 
 Coverage
 --------
@@ -399,7 +412,7 @@ are folded over all parameter sets and instances, and every point that no run
 reached is named. The report fails below 90% of lines or of branches, when a
 cover point is not hit (each missed one is named), and when a test fails that
 is not a known failure. A cover point that no test reaches yet is listed in
-``KNOWN_UNHIT`` in the Makefile and in the README's known issues. The report
+``KNOWN_UNHIT`` in the Makefile and among the known issues. The report
 names it as a known miss, and notes it when a run does reach it, so that it
 can leave the list. Three points are listed: ``c_processor_fit_lost``,
 ``c_meet_restart_against_new_fit`` and ``c_meet_clear_and_diverge``. The merged data and annotated sources are left in
@@ -634,7 +647,7 @@ because the instrumented ``slot_2000`` runs alone on one core for most of the
 test step.
 
 A test that fails for a known reason is listed in ``KNOWN_FAIL`` in the
-Makefile and in the known issues of the README. It still runs and its failing
+Makefile and among the known issues. It still runs and its failing
 checks are still printed, on a line of known failures above the closing count,
 but it does not count as failed. The summary fails when such a test passes, so
 that the list stays current, and when it did not run.
