@@ -1917,10 +1917,14 @@ scalars are ready and at least two cycles after T0.
      - norm
      - frame
      - One-cycle pulse when a channel's next scalars are written
-   * - ``chan_restart``, ``chan_clear``
+   * - ``chan_restart``
      - regs
-     - frame, mem, norm
-     - Bitmaps, one-cycle pulse in cycle T0+1 of an accepted strobe
+     - mem, norm, dtd, tone, nlp
+     - Bitmap, one-cycle pulse in cycle T0+1 of an accepted strobe
+   * - ``chan_clear``
+     - regs
+     - norm
+     - Bitmap, one-cycle pulse in cycle T0+1 of an accepted strobe
 
 ``mh_norm`` sets the clear-pending flag of every channel in ``chan_restart`` or
 ``chan_clear`` and clears it when it answers a job with mode CLEAR. It also
