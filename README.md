@@ -263,6 +263,6 @@ These weaknesses were found and are not fixed.
   table.
 - The gate-level `basic` run processes only 18 samples, starts from Verilator's
   random initial values rather than X, and binds no checkers.
-- The worst setup path before placement runs from the `rst_n` port, which the
-  integrator must deliver from a synchronizer through a buffered tree (see
-  Reset in the specification).
+- The worst setup path before placement runs from the `rst_n` port, so it
+  holds only with the buffered reset tree that the specification's Reset
+  section asks for.
