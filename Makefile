@@ -51,12 +51,12 @@ TESTS := \
 	selftest@model \
 	filt_mem@unit filt_mem@unitsmall refit@unitrefit refit@unitrefit:2 \
 	nlp@nlp nlp@nlp:2 nlp@nlpwide \
-	cng_level@erle nlp_gating@mid nlp_reversal@mid cng_refit_timing@mid cng_tone_background@mid \
+	cng_level@erle nlp_gating@mid nlp_reversal@mid cng_refit_timing@mid cng_tone_background@mid cng_restart@mid \
 	basic@mid random_traffic@mid random_traffic@mid:2 random_traffic@mid:3 \
 	reset_mid_traffic@mid reset_mid_traffic@mid:2 reset_mid_traffic@mid:3 enable_disable@mid \
 	strobe_edge_beats@mid strobe_edge_beats@mid:2 \
 	port_errors@mid port_errors@mid:2 event_timing@mid strobe_errors@mid long_stall@mid long_stall@mid:2 \
-	clipped_near_silent_far@mid clear_while_frozen@mid \
+	clipped_near_silent_far@mid clear_while_frozen@mid clear_against_diverge@mid \
 	dtd_double_talk@mid dtd_echo_jump@mid dtd_epc@mid dtd_diverge@mid dtd_clipped_silent_far@mid \
 	dtd_sin_gap@mid dtd_fresh_delay@erle \
 	tone_detect@mid tone_reject@mid tone_release@mid tone_threshold@mid \

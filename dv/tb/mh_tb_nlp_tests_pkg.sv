@@ -784,6 +784,249 @@ package mh_tb_nlp_tests_pkg;
     endtask
   endclass
 
+  // Counts the records on which only a missing fit keeps the gate open
+  class mh_tb_unfit_observer extends mh_tb_cng_observer;
+    int threshold;
+    longint unfit_open[MaxChannels];
+
+    function new(mh_tb_traffic traffic, mh_tb_log log, int threshold);
+      super.new(traffic, log);
+      this.threshold = threshold;
+      foreach (unfit_open[c]) unfit_open[c] = 0;
+    endfunction
+
+    virtual function void processed(int channel, int subframe, mh_ref_result_t result);
+      super.processed(channel, subframe, result);
+      if (result.nlp.on && result.far_active && !result.dt && !result.nlp.fit &&
+          int'(result.erl) + int'(result.erle) >= threshold) begin
+        unfit_open[channel]++;
+      end
+    endfunction
+  endclass
+
+  // Restarts of channels that hold a fit, one of them at the strobe that would install a new fit
+  class mh_tb_test_cng_restart extends mh_tb_nlp_test;
+    localparam int Switched = 0;
+    localparam int Reenabled = 1;
+    localparam int TalkFrames = 240;
+    localparam int FitFrames = 400;
+    localparam int DisabledFrames = 8;
+    localparam int Attempts = 8;
+
+    // Gate on the ERL alone, so that a channel gates long before it has reconverged
+    localparam bit [31:0] GateOnErl = 32'h0400_0600;
+
+    mh_tb_unfit_observer unfit;
+    bit [31:0] enable;
+    bit [31:0] wideband;
+
+    function new();
+      super.new("cng_restart");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = 2400;
+      half_period();
+      set_watchdog(frames);
+    endfunction
+
+    function longint frame_now();
+      return env.frame.frames_since_reset - 1;
+    endfunction
+
+    task wait_frame(longint number);
+      while (frame_now() < number) wait_frames(1);
+    endtask
+
+    function void far_end(int kind);
+      mh_plant_channel plant;
+      for (int c = 0; c < 2; c++) begin
+        plant = plant_of(c);
+        if (plant != null) plant.set_far_kind(kind);
+      end
+    endfunction
+
+    task expect_fit(int channel, bit fit, bit gate, string label);
+      expect_field(channel_reg(channel, `MH_REG_CH_STATE),
+                   (32'h1 << `MH_STATE_CNG_FIT) | (32'h1 << `MH_STATE_NLP_GATE),
+                   (32'(fit) << `MH_STATE_CNG_FIT) | (32'(gate) << `MH_STATE_NLP_GATE),
+                   $sformatf("%s, channel %0d CNG_FIT and NLP_GATE", label, channel));
+    endtask
+
+    // CNG_FIT must read one from the frame after the one that first uses a fit
+    task wait_fits(string label);
+      longint used[2];
+      longint seen[2];
+      bit [31:0] state;
+      used = '{-1, -1};
+      seen = '{-1, -1};
+      for (int f = 0; f < FitFrames && (seen[0] < 0 || seen[1] < 0); f++) begin
+        wait_frames(1);
+        wait_cycles(env.period / 2);
+        for (int c = 0; c < 2; c++) begin
+          if (used[c] < 0 && model_of(c).fit) used[c] = frame_now();
+          read(channel_reg(c, `MH_REG_CH_STATE), state);
+          if (seen[c] < 0 && state[`MH_STATE_CNG_FIT]) seen[c] = frame_now();
+        end
+      end
+      for (int c = 0; c < 2; c++) begin
+        note($sformatf(
+             "%s: channel %0d fit first used in frame %0d, CNG_FIT first read in frame %0d",
+             label, c, used[c], seen[c]));
+        check(used[c] >= 0 && seen[c] == used[c] + 1, $sformatf(
+              "%s: channel %0d fit used from frame %0d, CNG_FIT read from frame %0d", label, c,
+              used[c], seen[c]));
+      end
+    endtask
+
+    // Far-end speech, with CH_STATE read on the way while a channel has no fit
+    task talk(string label);
+      longint closings[2];
+      longint unfit_open[2];
+      for (int c = 0; c < 2; c++) begin
+        closings[c] = cng.closings[c];
+        unfit_open[c] = unfit.unfit_open[c];
+      end
+      far_end(FarWhite);
+      for (int f = 1; f <= TalkFrames; f++) begin
+        wait_frames(1);
+        if (f % 40 != 0) continue;
+        for (int c = 0; c < 2; c++) begin
+          if (!model_of(c).fit) expect_fit(c, 1'b0, 1'b0, label);
+        end
+      end
+      far_end(FarSilence);
+      for (int c = 0; c < 2; c++) begin
+        note($sformatf(
+             "%s: channel %0d gate closed %0d times, %0d records held open for want of a fit",
+             label, c, cng.closings[c] - closings[c], unfit.unfit_open[c] - unfit_open[c]));
+      end
+    endtask
+
+    // Switch channel 0 to wideband at the strobe that would install its next fit
+    task restart_against_fit();
+      mh_ref_nlp nlp;
+      longint close;
+      int min_qualify;
+      bit placed;
+
+      nlp = model_of(Switched);
+      min_qualify = int'(env.regs.active[`MH_REG_NLP_BACKGROUND][31:16]);
+      if (min_qualify < 1) min_qualify = 1;
+      placed = 1'b0;
+      for (int attempt = 0; attempt < Attempts && !placed; attempt++) begin
+        close = frame_now() + 2;
+        while (close % PhaseFrames != Switched) close++;
+        wait_frame(close - 1);
+        if (nlp.count < min_qualify) continue;
+
+        // Beats of the new mode go out one frame ahead of the strobe that activates it
+        env.traffic.send_wideband[Switched] = 1'b1;
+        wait_frames(1);
+        placed = 1'b1;
+      end
+      check(placed, "channel 0 never had a block that would fit");
+      if (!placed) return;
+      check(nlp.fit && nlp.pending && nlp.pending_fit.frame == close, $sformatf(
+            "channel 0 in frame %0d: fit %0d, refit waiting %0d from frame %0d", frame_now(),
+            nlp.fit, nlp.pending, nlp.pending_fit.frame));
+      expect_fit(Switched, 1'b1, 1'b0, "before the switch");
+      wideband[Switched] = 1'b1;
+      write_check(`MH_REG_CH_WIDEBAND, wideband);
+      note($sformatf("channel 0 block closed in frame %0d, switched to wideband at the next strobe",
+                     close));
+
+      // The record of the closing frame still used the old fit, and the restart drops both
+      wait_frames(1);
+      check(!nlp.fit, "model: channel 0 holds a fit after its restart");
+      expect_fit(Switched, 1'b1, 1'b0, "frame of the restart");
+      wait_frames(1);
+      expect_fit(Switched, 1'b0, 1'b0, "after the restart");
+    endtask
+
+    // Disable channel 1 and enable it again, with no refit waiting
+    task restart_by_enable();
+      mh_ref_nlp nlp;
+      nlp = model_of(Reenabled);
+
+      // Keep clear of the frames in which the channel closes a block
+      while (frame_now() % PhaseFrames == Reenabled ||
+             (frame_now() + 1) % PhaseFrames == Reenabled) begin
+        wait_frames(1);
+      end
+      env.traffic.send_enable[Reenabled] = 1'b0;
+      wait_frames(1);
+      check(nlp.fit && !nlp.pending, $sformatf("channel 1 in frame %0d: fit %0d, refit waiting %0d",
+                                               frame_now(), nlp.fit, nlp.pending));
+      enable[Reenabled] = 1'b0;
+      write_check(`MH_REG_CH_ENABLE, enable);
+      wait_frames(DisabledFrames);
+      expect_fit(Reenabled, 1'b1, 1'b0, "while disabled");
+      env.traffic.send_enable[Reenabled] = 1'b1;
+      wait_frames(1);
+      enable[Reenabled] = 1'b1;
+      write_check(`MH_REG_CH_ENABLE, enable);
+      wait_frames(2);
+      expect_fit(Reenabled, 1'b0, 1'b0, "after the enable");
+      note($sformatf("channel 1 disabled for %0d frames and enabled again in frame %0d",
+                     DisabledFrames, frame_now() - 1));
+    endtask
+
+    virtual task run();
+      longint closings[2];
+      longint unfit_open[2];
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+
+      // Background only until both channels fit
+      use_nlp_plant(Switched, FarSilence, 10.0, 1.0, 1'b0, 45.0, NoiseWhite);
+      use_nlp_plant(Reenabled, FarSilence, 10.0, 2.0, 1'b1, 45.0, NoiseColoured);
+      env.traffic.keep_samples = 1'b1;
+      unfit = new(env.traffic, env.log, int'($signed(GateOnErl[15:0])));
+      cng = unfit;
+      for (int c = 0; c < env.num_channels; c++) cng.models[c] = model_of(c);
+      env.frame.observer = cng;
+      enable = 32'h03;
+      wideband = 32'h02;
+      set_channels(enable, wideband, 0, 0);
+      write_check(`MH_REG_CH_NLP_ENABLE, enable);
+      write_check(`MH_REG_NLP_GATE, GateOnErl);
+      start_run();
+      wait_fits("first fits");
+
+      // Far-end speech closes the gate on the fit
+      for (int c = 0; c < 2; c++) closings[c] = cng.closings[c];
+      talk("speech on the first fits");
+      for (int c = 0; c < 2; c++) begin
+        check(cng.closings[c] > closings[c], $sformatf(
+              "channel %0d: the gate never closed on its fit", c));
+      end
+      check_quiet("first fits");
+
+      note("restart of channel 0 against a waiting fit");
+      restart_against_fit();
+      note("restart of channel 1 by an enable");
+      restart_by_enable();
+
+      // Both channels are fresh, so far-end speech must leave the gate open
+      for (int c = 0; c < 2; c++) unfit_open[c] = unfit.unfit_open[c];
+      talk("speech after the restarts");
+      for (int c = 0; c < 2; c++) begin
+        check(unfit.unfit_open[c] > unfit_open[c], $sformatf(
+              "channel %0d: no record after the restart would have gated with a fit", c));
+      end
+      wait_fits("fits after the restarts");
+      check_quiet("end");
+      for (int c = 0; c < 2; c++) begin
+        report_refits(c);
+        check(cng.jumps[c] == 0, $sformatf(
+              "channel %0d: %0d weight steps larger than the ramp", c, cng.jumps[c]));
+      end
+    endtask
+  endclass
+
   function automatic mh_tb_test mh_tb_create_nlp_test(string name);
     case (name)
       "cng_level": begin
@@ -808,6 +1051,11 @@ package mh_tb_nlp_tests_pkg;
       end
       "cng_tone_background": begin
         mh_tb_test_cng_tone_background test;
+        test = new();
+        return test;
+      end
+      "cng_restart": begin
+        mh_tb_test_cng_restart test;
         test = new();
         return test;
       end

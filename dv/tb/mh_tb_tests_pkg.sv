@@ -3742,6 +3742,204 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  // Keeps every model record with the number of the frame that processed it
+  class mh_tb_record_log extends mh_tb_observer;
+    mh_tb_frame frame;
+    mh_ref_result_t records[MaxChannels][$];
+    longint frame_of[MaxChannels][$];
+
+    function new(mh_tb_frame frame);
+      this.frame = frame;
+    endfunction
+
+    virtual function void processed(int channel, int subframe, mh_ref_result_t result);
+      records[channel].push_back(result);
+      frame_of[channel].push_back(frame.frames_accepted);
+    endfunction
+
+    // Records of the channel in the given frame
+    function void of_frame(int channel, longint number, ref mh_ref_result_t found[$]);
+      found.delete();
+      foreach (records[channel][n]) begin
+        if (frame_of[channel][n] == number) found.push_back(records[channel][n]);
+      end
+    endfunction
+  endclass
+
+  // CH_CLEAR written in the frame whose last record declares divergence, with and without a freeze
+  class mh_tb_test_clear_against_diverge extends mh_tb_test;
+    // Divergence on the tenth tracking sample after every clear, long before the channel trains
+    localparam bit [31:0] DivergeAlways = 32'h000A_7FFF;
+    localparam int SearchFrames = 40;
+    localparam int HoldFrames = 3;
+
+    mh_tb_record_log log_of;
+    bit [31:0] wideband;
+    int met;
+
+    function new();
+      super.new("clear_against_diverge");
+      met = 0;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = 4 * (SearchFrames + HoldFrames + 6) + 40;
+      half_period();
+      set_watchdog(frames);
+    endfunction
+
+    function bit [1:0] mode_of(bit [31:0] state);
+      return state[`MH_STATE_MODE_LSB+:`MH_MODE_W];
+    endfunction
+
+    function string mode_name(int mode);
+      case (mode)
+        ModeAdapt: return "ADAPT";
+        ModeClear: return "CLEAR";
+        ModeHold: return "HOLD";
+        default: return "HOLD_ZERO";
+      endcase
+    endfunction
+
+    // Modes of the channel's records in one frame, first to last
+    function string modes_in(int channel, longint number);
+      mh_ref_result_t found[$];
+      string text;
+      log_of.of_frame(channel, number, found);
+      text = "";
+      foreach (found[n]) text = {text, (n > 0) ? " " : "", mode_name(found[n].mode)};
+      return text;
+    endfunction
+
+    task expect_state(int channel, bit [1:0] mode, bit clear_pending, string label);
+      bit [31:0] state;
+      bit [31:0] l1;
+      read(channel_reg(channel, `MH_REG_CH_STATE), state);
+      read(channel_reg(channel, `MH_REG_CH_L1), l1);
+      check(mode_of(state) == mode && state[`MH_STATE_CLEAR_PENDING] == clear_pending, $sformatf(
+            "%s: channel %0d CH_STATE %s, expected MODE %s and CLEAR_PENDING %0d", label, channel,
+            mh_tb_hex(state), mode_name(int'(mode)), clear_pending));
+      if (mode != `MH_MODE_ADAPT) begin
+        check(l1 == 0, $sformatf("%s: channel %0d CH_L1 %s, expected zero", label, channel,
+                                 mh_tb_hex(l1)));
+      end
+    endtask
+
+    // Divergences the model declared in one frame, over every channel
+    function int divergences(longint number);
+      mh_ref_result_t found[$];
+      int total;
+      total = 0;
+      for (int c = 0; c < env.num_channels; c++) begin
+        log_of.of_frame(c, number, found);
+        foreach (found[n]) total += found[n].diverge_event;
+      end
+      return total;
+    endfunction
+
+    // Wait for a frame whose last record of the channel declares divergence
+    task find_divergence(int channel, output longint number);
+      mh_ref_result_t found[$];
+      number = -1;
+      for (int f = 0; f < SearchFrames && number < 0; f++) begin
+        wait_frames(1);
+        log_of.of_frame(channel, env.frame.frames_accepted, found);
+        if (found.size() > 0 && found[$].diverge_event) number = env.frame.frames_accepted;
+      end
+    endtask
+
+    task meet(int channel, bit frozen);
+      string label;
+      longint diverged;
+      longint cleared;
+      bit [31:0] count_before;
+      bit [31:0] count_after;
+      bit [31:0] mask;
+      mh_ref_result_t found[$];
+      int clears;
+
+      label = $sformatf("channel %0d", channel);
+      if (frozen) label = {label, ", frozen"};
+      mask = 32'h1 << channel;
+      find_divergence(channel, diverged);
+      if (diverged < 0) begin
+        fail($sformatf("%s: no divergence on the last record of a frame in %0d frames", label,
+                       SearchFrames));
+        return;
+      end
+      read(`MH_REG_DIVERGE_COUNT, count_before);
+
+      // Request the clear, and freeze, before the strobe that posts the divergence
+      if (frozen) write_check(`MH_REG_CH_FREEZE, mask);
+      write(`MH_REG_CH_CLEAR, mask);
+      expect_reg(`MH_REG_CH_CLEAR, mask, {label, ": CH_CLEAR before the strobe"});
+      note($sformatf("%s: divergence in frame %0d (%s), CH_CLEAR written in the same frame", label,
+                     diverged, modes_in(channel, diverged)));
+      wait_frames(1);
+      expect_reg(`MH_REG_CH_CLEAR, 0, {label, ": CH_CLEAR after the strobe"});
+      read(`MH_REG_DIVERGE_COUNT, count_after);
+      check(count_after - count_before == divergences(diverged), $sformatf(
+            "%s: DIVERGE_COUNT %0d after the strobe, %0d before, %0d divergences in frame %0d",
+            label, count_after, count_before, divergences(diverged), diverged));
+
+      // Hold the clear, then release the freeze
+      if (frozen) begin
+        for (int f = 0; f < HoldFrames; f++) begin
+          wait_frames(1);
+          expect_state(channel, `MH_MODE_HOLD_ZERO, 1'b1, {label, ", held"});
+        end
+        write_check(`MH_REG_CH_FREEZE, 0);
+        wait_frames(1);
+      end
+      cleared = env.frame.frames_accepted;
+
+      // One clearing pass, then adaptation
+      log_of.of_frame(channel, cleared, found);
+      check(found.size() > 0 && found[0].mode == ModeClear, $sformatf(
+            "%s: frame %0d runs %s, expected a CLEAR pass first", label, cleared,
+            modes_in(channel, cleared)));
+      wait_frames(1);
+      expect_state(channel, wideband[channel] ? `MH_MODE_ADAPT : `MH_MODE_CLEAR, 1'b0,
+                   {label, ", after the clearing frame"});
+      wait_frames(1);
+      expect_state(channel, `MH_MODE_ADAPT, 1'b0, {label, ", one frame later"});
+      clears = 0;
+      for (longint number = diverged + 1; number <= cleared + 1; number++) begin
+        log_of.of_frame(channel, number, found);
+        foreach (found[n]) clears += (found[n].mode == ModeClear);
+      end
+      check(clears == 1, $sformatf("%s: %0d clearing passes for one divergence and one CH_CLEAR",
+                                   label, clears));
+      note($sformatf("%s: frames %0d to %0d run %s | %s", label, cleared, cleared + 1,
+                     modes_in(channel, cleared), modes_in(channel, cleared + 1)));
+      met++;
+    endtask
+
+    virtual task run();
+      bit [31:0] enable;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+
+      // Channel 0 narrowband and 1 wideband, white far end
+      enable = 32'h03;
+      wideband = 32'h02;
+      use_plant(0, FarWhite, -15.0, 10.0, 1.0, 1'b0, 50.0);
+      use_plant(1, FarWhite, -15.0, 12.0, 2.0, 1'b1, 50.0);
+      log_of = new(env.frame);
+      env.frame.observer = log_of;
+      set_channels(enable, wideband, 0, 0);
+      write_check(`MH_REG_DIVERGE, DivergeAlways);
+      start_run();
+      wait_frames(4);
+
+      for (int index = 0; index < 4; index++) meet(index % 2, index >= 2);
+      check_quiet("end");
+      check(met == 4, $sformatf("%0d of 4 clears met a divergence clear", met));
+    endtask
+  endclass
+
   function automatic mh_tb_test mh_tb_create_test(string name);
     case (name)
       "basic": begin
@@ -3831,6 +4029,11 @@ package mh_tb_tests_pkg;
       end
       "clear_while_frozen": begin
         mh_tb_test_clear_while_frozen test;
+        test = new();
+        return test;
+      end
+      "clear_against_diverge": begin
+        mh_tb_test_clear_against_diverge test;
         test = new();
         return test;
       end
