@@ -69,7 +69,7 @@ KNOWN_FAIL := dtd_fresh_delay@erle
 
 # Cover points that no test reaches yet, listed in the README's known issues
 # make coverage prints them, and notes a listed point that a run has hit.
-KNOWN_UNHIT := c_processor_fit_lost c_meet_restart_against_new_fit c_meet_clear_and_diverge
+KNOWN_UNHIT :=
 
 .PHONY: all lint elab test coverage formal mutants synth pnr gate clean
 

@@ -215,6 +215,18 @@ Tests
    * - ``clear_while_frozen``
      - mid
      - A commanded clear while frozen and while bypassed is held until release
+   * - ``clear_against_diverge``
+     - mid
+     - ``CH_CLEAR`` written in a frame whose last record of the channel
+       declares divergence, on a narrowband and a wideband channel, once
+       adapting and once with ``CH_FREEZE`` set in the same frame and cleared
+       three frames later. ``DIVERGE`` is 0x000A_7FFF, so every tenth tracking
+       sample after a clear declares divergence and the channel never trains.
+       ``DIVERGE_COUNT`` rises by the frame's divergences, ``CH_CLEAR`` reads
+       zero after the strobe, held passes read HOLD_ZERO with CLEAR_PENDING and
+       a zero ``CH_L1``, and exactly one clearing pass follows, read back as
+       CLEAR (narrowband) or ADAPT (wideband) without CLEAR_PENDING and then
+       ADAPT
    * - ``dtd_double_talk``
      - mid
      - Near-end speech over far-end speech on a narrowband and a wideband
@@ -361,6 +373,18 @@ Tests
      - A pure tone with a low floor as background, an ill-conditioned fit: the
        comfort noise never reaches full scale and stays within 6 dB of the
        background
+   * - ``cng_restart``
+     - mid
+     - A narrowband and a wideband channel fit their background and then gate
+       far-end speech on the fit, with the ``NLP_GATE`` threshold at 6 dB so
+       that the ERL alone closes the gate. The narrowband channel is switched
+       to wideband at the strobe that would install the refit it has just
+       finished, and the wideband channel is disabled for eight frames and
+       enabled again with no refit waiting. ``CH_STATE.CNG_FIT`` reads one
+       before each restart, also while the channel is disabled, and zero from
+       the frame after the restart. Further far-end speech leaves both gates
+       open on records that would have gated with a fit, and ``CNG_FIT`` reads
+       one again from the frame after the next fit is first used
 
 Assertions
 ----------
@@ -401,9 +425,8 @@ cover point is not hit (each missed one is named), and when a test fails that
 is not a known failure. A cover point that no test reaches yet is listed in
 ``KNOWN_UNHIT`` in the Makefile and in the README's known issues. The report
 names it as a known miss, and notes it when a run does reach it, so that it
-can leave the list. Three points are listed: ``c_processor_fit_lost``,
-``c_meet_restart_against_new_fit`` and ``c_meet_clear_and_diverge``. The merged data and annotated sources are left in
-``build/cov``.
+can leave the list. The list is empty at present. The merged data and
+annotated sources are left in ``build/cov``.
 
 Every test runs once for both its verdict and its coverage.
 ``make test COVERAGE=1`` runs the test list on binaries built with
@@ -571,6 +594,10 @@ last ``nlp_stat_valid``, and comfort noise plays while ``gate`` is set.
    * -
      - ``c_meet_restart_against_new_fit``
      - A channel restarts while a successful refit waits for its first record
+
+Three points need directed stimulus. ``cng_restart`` reaches
+``c_processor_fit_lost`` and ``c_meet_restart_against_new_fit``, and
+``clear_against_diverge`` reaches ``c_meet_clear_and_diverge``.
 
 The remaining rows of the specification's table of requests that meet are
 covered by the event points: two beats for one entry are an overrun, and a
