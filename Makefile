@@ -14,7 +14,7 @@ WAIVERS := dv/lint/waivers.vlt
 RTL_DIR ?= rtl
 TB_SRC := dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv dv/tb/mh_plant_pkg.sv \
 	dv/tb/mh_tb_pkg.sv dv/tb/mh_tb_tests_pkg.sv dv/tb/mh_tb_det_tests_pkg.sv dv/tb/mh_tb_nlp_tests_pkg.sv \
-	dv/tb/mh_lec_tb.sv
+	dv/tb/mh_tb_meet_tests_pkg.sv dv/tb/mh_lec_tb.sv
 CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 UNIT_RTL := $(addprefix $(RTL_DIR)/,mh_ram_sp.v mh_mem.v mh_filt_lane.v mh_filt_acc.v mh_filt.v)
 UNIT_CHECKERS := dv/checkers/mh_filt_sva.sv dv/checkers/mh_mem_sva.sv
@@ -56,7 +56,7 @@ TESTS := \
 	reset_mid_traffic@mid reset_mid_traffic@mid:2 reset_mid_traffic@mid:3 enable_disable@mid \
 	strobe_edge_beats@mid strobe_edge_beats@mid:2 \
 	port_errors@mid port_errors@mid:2 event_timing@mid strobe_errors@mid long_stall@mid long_stall@mid:2 \
-	clipped_near_silent_far@mid clear_while_frozen@mid \
+	clipped_near_silent_far@mid clear_while_frozen@mid meet_channel@mid \
 	dtd_double_talk@mid dtd_echo_jump@mid dtd_epc@mid dtd_diverge@mid dtd_clipped_silent_far@mid \
 	dtd_sin_gap@mid dtd_fresh_delay@erle \
 	tone_detect@mid tone_reject@mid tone_release@mid tone_threshold@mid \
@@ -69,7 +69,7 @@ KNOWN_FAIL := dtd_fresh_delay@erle
 
 # Cover points that no test reaches yet, listed in the README's known issues
 # make coverage prints them, and notes a listed point that a run has hit.
-KNOWN_UNHIT := c_processor_fit_lost c_meet_restart_against_new_fit c_meet_clear_and_diverge
+KNOWN_UNHIT :=
 
 .PHONY: all lint elab test coverage formal mutants synth pnr gate clean
 

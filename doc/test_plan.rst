@@ -218,6 +218,15 @@ Tests
    * - ``clear_while_frozen``
      - mid
      - A commanded clear while frozen and while bypassed is held until release
+   * - ``meet_channel``
+     - mid
+     - Requests that meet: a restart at the strobe that would install a new
+       fit, a restart of a channel that plays a fit, ``CH_CLEAR`` at the strobe
+       after a divergence, ``CH_CLEAR`` written again in T0, ``CH_CLEAR`` with
+       a restart at the strobe whose frame closes the channel's block, three
+       protocol errors at the end of one cycle, and a W1C of
+       ``UNDERRUN_FLAGS`` in the cycle of its set. Every beat and register read
+       is held to the model
    * - ``dtd_double_talk``
      - mid
      - Near-end speech over far-end speech on a narrowband and a wideband
@@ -414,8 +423,8 @@ cover point is not hit (each missed one is named), and when a test fails that
 is not a known failure. A cover point that no test reaches yet is listed in
 ``KNOWN_UNHIT`` in the Makefile and among the known issues. The report
 names it as a known miss, and notes it when a run does reach it, so that it
-can leave the list. Three points are listed: ``c_processor_fit_lost``,
-``c_meet_restart_against_new_fit`` and ``c_meet_clear_and_diverge``. The merged data and annotated sources are left in
+can leave the list. No point is listed at present. The merged data and
+annotated sources are left in
 ``build/cov``.
 
 Every test runs once for both its verdict and its coverage.
@@ -460,7 +469,7 @@ The cover points are ``cover property`` statements in
 ``dv/checkers/mh_cover_sva.sv``, bound to ``mh_lec`` in every top-level
 testbench. They read the top-level ports and the unit interface signals of the
 specification, so they follow the behaviour at those signals and not the
-internals of a unit. The two refit points are the exception. They read the
+internals of a unit. The three refit points are the exception. They read the
 ports of the refit engine inside ``mh_nlp`` (``u_nlp.u_refit``), because the
 specification shows no refit at a unit port, and they must follow any rename
 there. A point is hit when its property holds in at least one cycle of any
@@ -584,11 +593,29 @@ last ``nlp_stat_valid``, and comfort noise plays while ``gate`` is set.
    * -
      - ``c_meet_restart_against_new_fit``
      - A channel restarts while a successful refit waits for its first record
+   * -
+     - ``c_meet_restart_at_close``
+     - A refit starts for a channel that restarted at the last accepted strobe
+   * -
+     - ``c_meet_clear_write_in_t0``
+     - A ``CH_CLEAR`` write completes in T0 for a channel whose earlier request
+       that strobe takes
+   * -
+     - ``c_meet_clear_and_restart``
+     - ``chan_clear`` and ``chan_restart`` name one channel in the same cycle
+   * -
+     - ``c_meet_protocol_three``
+     - Illegal beats on both streams and an unexpected entry raise
+       ``PROTOCOL_COUNT`` by three in one cycle
 
 The remaining rows of the specification's table of requests that meet are
 covered by the event points: two beats for one entry are an overrun, and a
-slot that finds the output register full is a drop. Statistics updates and
-the snapshot never meet, so they have no cover point.
+slot that finds the output register full is a drop. Two rows describe
+requests that never meet in this design. Statistics updates and the snapshot
+never meet, and a clear request never arrives in the cycle in which the pass
+of its own channel starts or takes its mode. The invariant checker asserts both
+(``a_snapshot_alone`` and ``a_clear_apart_from_pass``) instead of covering
+them.
 
 Formal proofs
 -------------

@@ -116,6 +116,7 @@ module mh_cover_sva #(
   wire apb_read = apb_done && !s_apb_pwrite;
   wire config_write = apb_write && s_apb_paddr >= ConfigFirst && s_apb_paddr <= ConfigLast;
   wire status_write = apb_write && s_apb_paddr == `MH_REG_IRQ_STATUS;
+  wire clear_write = apb_write && s_apb_paddr == `MH_REG_CH_CLEAR;
   wire full_scale_sin = s_sin_tdata == 16'h7FFF || s_sin_tdata == 16'h8000;
 
   // Track the frame
@@ -227,6 +228,29 @@ module mh_cover_sva #(
     end else begin
       if (frame_accept) sorted_clipped_reg <= sin_clipped_reg;
       if (rec_taken) record_full_scale_reg <= !rec_missing && sorted_clipped_reg[{rec_channel, rec_subframe}];
+    end
+  end
+
+  // Track clear requests that no strobe has taken yet
+  logic [31:0] clear_written_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_written_reg <= 32'd0;
+    end else begin
+      clear_written_reg <= (frame_accept ? 32'd0 : clear_written_reg) |
+          (clear_write ? s_apb_pwdata & ChannelMask : 32'd0);
+    end
+  end
+
+  // Track the channels restarted at the last accepted strobe
+  logic [31:0] restarted_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restarted_reg <= 32'd0;
+    end else begin
+      restarted_reg <= (frame_accept ? 32'd0 : restarted_reg) | chan_restart;
     end
   end
 
@@ -508,6 +532,19 @@ module mh_cover_sva #(
 
   c_meet_restart_against_new_fit :
   cover property (@(posedge clk) disable iff (!rst_n) (chan_restart & fit_waiting_reg) != 32'd0);
+
+  c_meet_clear_write_in_t0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      clear_write && frame_accept && (s_apb_pwdata & clear_written_reg) != 32'd0);
+
+  c_meet_clear_and_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) (chan_clear & chan_restart) != 32'd0);
+
+  c_meet_protocol_three :
+  cover property (@(posedge clk) disable iff (!rst_n) illegal_rin && illegal_sin && unexpected_valid);
+
+  c_meet_restart_at_close :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(refit_busy) && restarted_reg[refit_channel]);
 
   c_meet_clear_and_diverge :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -26,6 +26,11 @@ module mh_invariant_sva #(
     input logic                dtd_done,
     input logic                tone_done,
 
+    input logic stat_valid,
+    input logic dtd_stat_valid,
+    input logic tone_stat_valid,
+    input logic nlp_stat_valid,
+
     input logic                  job_valid,
     input logic [  `MH_CH_W-1:0] job_channel,
     input logic                  job_wideband,
@@ -232,6 +237,21 @@ module mh_invariant_sva #(
         pass_disabled_reg
     );
 
+  // Keep statistics updates away from the snapshot at the strobe
+  a_snapshot_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_accept |-> !(stat_valid || dtd_stat_valid || tone_stat_valid || nlp_stat_valid))
+  else $error("a statistics update meets the snapshot of an accepted strobe");
+
+  // Keep clear requests away from the pass that answers the same channel
+  a_clear_apart_from_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (job_valid && (chan_clear[job_channel] || chan_restart[job_channel] ||
+       (dtd_clear_valid && dtd_clear_channel == job_channel))) == 1'b0 &&
+      (step_cycle_reg && (chan_clear[pass_channel_reg] || chan_restart[pass_channel_reg] ||
+       (dtd_clear_valid && dtd_clear_channel == pass_channel_reg))) == 1'b0)
+  else $error("a clear request meets the pass of its own channel");
+
   // The far-end energy is a sum of squares
   a_energy_sign :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -403,6 +423,10 @@ bind mh_lec mh_invariant_sva #(
     .dtd_clear_channel(dtd_clear_channel),
     .dtd_done(dtd_done),
     .tone_done(tone_done),
+    .stat_valid(stat_valid),
+    .dtd_stat_valid(dtd_stat_valid),
+    .tone_stat_valid(tone_stat_valid),
+    .nlp_stat_valid(nlp_stat_valid),
     .job_valid(job_valid),
     .job_channel(job_channel),
     .job_wideband(job_wideband),

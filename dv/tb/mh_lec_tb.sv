@@ -5,6 +5,7 @@ module mh_lec_tb;
   import mh_tb_tests_pkg::*;
   import mh_tb_det_tests_pkg::*;
   import mh_tb_nlp_tests_pkg::*;
+  import mh_tb_meet_tests_pkg::*;
 
   parameter integer NUM_CHANNELS = 32;
   parameter integer MAX_TAPS = 1024;
@@ -136,6 +137,7 @@ module mh_lec_tb;
     test = mh_tb_create_test(test_name);
     if (test == null) test = mh_tb_det_create_test(test_name);
     if (test == null) test = mh_tb_create_nlp_test(test_name);
+    if (test == null) test = mh_tb_create_meet_test(test_name);
     if (test == null) begin
       env.log.fatal($sformatf("unknown test '%s' (give +TEST=<name>)", test_name));
       finish_test();
