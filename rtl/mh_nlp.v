@@ -428,6 +428,9 @@ module mh_nlp #(
   // Hold a finished fit until the next strobe, then store it
   // The record path leaves the RAM to the store, and no record is taken until
   // the fit is in place, so the channel's first record after the strobe uses it.
+  // A restart in T0+1 drops the hold after the store has been chosen, so the
+  // store still writes the dropped fit. Its fit flag stays clear, so no record
+  // loads those words.
   assign refit_accept = refit_keep && refit_done_ok;
   assign store_end = (state_reg == StStore) && (step_reg == StoreLast);
 
