@@ -80,6 +80,8 @@
 `define MH_REG_EPC_DETECT 12'h088
 `define MH_REG_EPC_BOOST 12'h08C
 `define MH_REG_DIVERGE 12'h090
+`define MH_REG_FINE_STEP 12'h094
+`define MH_REG_FINE_RISE 12'h098
 `define MH_REG_NLP_GATE 12'h0A0
 `define MH_REG_NLP_RAMP 12'h0A4
 `define MH_REG_NLP_BACKGROUND 12'h0A8
@@ -121,7 +123,9 @@
 `define MH_IRQ_TONE_REVERSAL 10
 
 // Channel state bits
-`define MH_STATE_W 8
+// mh_norm carries FINE in bit 8 of its own state word, below the NLP bits.
+`define MH_STATE_W 9
+`define MH_STATE_NORM_FINE 8
 `define MH_STATE_CLEAR_PENDING 0
 `define MH_STATE_FAR_ACTIVE 1
 `define MH_STATE_MISSING 2
@@ -131,7 +135,8 @@
 `define MH_STATE_EPC 7
 `define MH_STATE_NLP_GATE 8
 `define MH_STATE_CNG_FIT 9
-`define MH_CH_STATE_W 10
+`define MH_STATE_FINE 10
+`define MH_CH_STATE_W 11
 
 // Tail unit statistics
 `define MH_ERLE_W 32
@@ -148,6 +153,8 @@
 `define MH_RESET_EPC_DETECT 32'h0190_0600
 `define MH_RESET_EPC_BOOST 32'h0640_8000
 `define MH_RESET_DIVERGE 32'h0320_FA00
+`define MH_RESET_FINE_STEP 32'h0400_1800
+`define MH_RESET_FINE_RISE 32'h0000_0080
 `define MH_RESET_NLP_GATE 32'h0400_1200
 `define MH_RESET_NLP_RAMP 32'h0800_0200
 `define MH_RESET_NLP_BACKGROUND 32'h0040_0008
@@ -167,6 +174,8 @@
 `define MH_MASK_EPC_DETECT 32'hFFFF_FFFF
 `define MH_MASK_EPC_BOOST 32'hFFFF_FFFF
 `define MH_MASK_DIVERGE 32'hFFFF_FFFF
+`define MH_MASK_FINE_STEP 32'hFFFF_FFFF
+`define MH_MASK_FINE_RISE 32'h0000_FFFF
 `define MH_MASK_NLP_GATE 32'hFFFF_FFFF
 `define MH_MASK_NLP_RAMP 32'hFFFF_FFFF
 `define MH_MASK_NLP_BACKGROUND 32'hFFFF_00FF
@@ -187,7 +196,7 @@
 `define MH_DTD_MANT_W 16
 `define MH_DTD_LEAD_W 6
 `define MH_DTD_LG_W 16
-`define MH_DTD_WORD_W 48
+`define MH_DTD_WORD_W 64
 `define MH_DTD_WORDS 8
 `define MH_DTD_STAT_W 32
 

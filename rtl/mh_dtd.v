@@ -24,10 +24,13 @@ module mh_dtd #(
     input  wire [              31:0] cfg_epc_detect,
     input  wire [              31:0] cfg_epc_boost,
     input  wire [              31:0] cfg_diverge,
+    input  wire [              31:0] cfg_fine_step,
+    input  wire [              31:0] cfg_fine_rise,
     output wire                      dtd_idle,
     output wire                      dtd_done,
     output wire [              31:0] dtd_freeze,
     output wire [              31:0] dtd_boost,
+    output wire [              31:0] dtd_fine,
     output wire                      dtd_clear_valid,
     output wire [      `MH_CH_W-1:0] dtd_clear_channel,
     output wire                      dtd_epc,
@@ -103,6 +106,7 @@ module mh_dtd #(
   reg         [  Channels-1:0] fresh_reg;
   reg         [  Channels-1:0] dt_flag_reg;
   reg         [  Channels-1:0] boost_flag_reg;
+  reg         [  Channels-1:0] fine_flag_reg;
 
   // Record and configuration
   reg         [       ChW-1:0] channel_reg;
@@ -126,6 +130,8 @@ module mh_dtd #(
   reg         [    FieldW-1:0] boost_time_reg;
   reg         [    FieldW-1:0] limit_reg;
   reg         [    FieldW-1:0] diverge_time_reg;
+  reg         [    FieldW-1:0] fine_time_reg;
+  reg         [    FieldW-1:0] rise_reg;
 
   // Restart and far-end activity of the record
   reg                          restart_seen_reg;
@@ -148,6 +154,8 @@ module mh_dtd #(
   reg         [    FieldW-1:0] div_run_reg;
   reg         [    FieldW-1:0] boost_reg;
   reg         [    FieldW-1:0] settle_reg;
+  reg         [    FieldW-1:0] level_reg;
+  reg         [    FieldW-1:0] flat_reg;
   reg         [    PowerW-1:0] px_track_reg;
   reg         [    PowerW-1:0] pds_track_reg;
   reg         [    PowerW-1:0] pes_track_reg;
@@ -158,7 +166,7 @@ module mh_dtd #(
   wire        [     AddrW-1:0] ram_addr;
   reg         [     WordW-1:0] ram_wdata;
 
-  // Bit 47 of the power words is written as zero and never read back.
+  // Bits 63:47 of the power words are written as zero and never read back.
   /* verilator lint_off UNUSEDSIGNAL */
   wire        [     WordW-1:0] ram_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -203,6 +211,9 @@ module mh_dtd #(
   wire signed [    FieldW+1:0] peak_drop;
   wire                         epc_grow;
   wire                         div_grow;
+  wire signed [    FieldW+1:0] level_rise;
+  wire                         rise_grow;
+  wire                         fine_now;
 
   // Outputs
   reg                          done_reg;
@@ -267,6 +278,8 @@ module mh_dtd #(
       boost_time_reg   <= cfg_epc_boost[HighLsb+:FieldW];
       limit_reg        <= cfg_diverge[FieldW-1:0];
       diverge_time_reg <= cfg_diverge[HighLsb+:FieldW];
+      fine_time_reg    <= cfg_fine_step[HighLsb+:FieldW];
+      rise_reg         <= cfg_fine_rise[FieldW-1:0];
     end
   end
 
@@ -310,14 +323,14 @@ module mh_dtd #(
 
   always @(*) begin
     case (word)
-      WordPd:   ram_wdata = {1'b0, pd_reg};
-      WordPy:   ram_wdata = {1'b0, py_reg};
-      WordPyd:  ram_wdata = {1'b0, pyd_reg};
-      WordPx:   ram_wdata = {1'b0, px_reg};
-      WordPds:  ram_wdata = {1'b0, pds_reg};
-      WordPes:  ram_wdata = {1'b0, pes_reg};
-      WordRuns: ram_wdata = {epc_run_reg, peak_reg, hang_reg};
-      default:  ram_wdata = {settle_reg, boost_reg, div_run_reg};
+      WordPd:   ram_wdata = {{(WordW - PowerW) {1'b0}}, pd_reg};
+      WordPy:   ram_wdata = {{(WordW - PowerW) {1'b0}}, py_reg};
+      WordPyd:  ram_wdata = {{(WordW - PowerW) {1'b0}}, pyd_reg};
+      WordPx:   ram_wdata = {{(WordW - PowerW) {1'b0}}, px_reg};
+      WordPds:  ram_wdata = {{(WordW - PowerW) {1'b0}}, pds_reg};
+      WordPes:  ram_wdata = {{(WordW - PowerW) {1'b0}}, pes_reg};
+      WordRuns: ram_wdata = {level_reg, epc_run_reg, peak_reg, hang_reg};
+      default:  ram_wdata = {flat_reg, settle_reg, boost_reg, div_run_reg};
     endcase
   end
 
@@ -509,6 +522,12 @@ module mh_dtd #(
   );
   assign epc_grow = (peak_drop > $signed({2'b00, drop_reg}));
   assign div_grow = ($signed(erle) < $signed(limit_reg));
+  assign level_rise = $signed(
+      {{2{erle[FieldW-1]}}, erle}
+  ) - $signed(
+      {{2{level_reg[FieldW-1]}}, level_reg}
+  );
+  assign rise_grow = (level_rise > $signed({2'b00, rise_reg}));
   assign epc_now = track_reg && (epc_run_reg != {FieldW{1'b0}}) && (epc_run_reg >= hold_reg);
   assign diverge_now = track_reg && (div_run_reg != {FieldW{1'b0}}) &&
       (div_run_reg >= diverge_time_reg);
@@ -545,11 +564,13 @@ module mh_dtd #(
       hang_reg    <= fresh_record_reg ? {FieldW{1'b0}} : ram_rdata[FieldW-1:0];
       peak_reg    <= fresh_record_reg ? PeakNone : ram_rdata[FieldW+:FieldW];
       epc_run_reg <= fresh_record_reg ? {FieldW{1'b0}} : ram_rdata[2*FieldW+:FieldW];
+      level_reg   <= fresh_record_reg ? PeakNone : ram_rdata[3*FieldW+:FieldW];
     end
     if (step_reg == StepLoadBoost) begin
       div_run_reg <= fresh_record_reg ? {FieldW{1'b0}} : ram_rdata[FieldW-1:0];
       boost_reg   <= fresh_record_reg ? {FieldW{1'b0}} : ram_rdata[FieldW+:FieldW];
       settle_reg  <= fresh_record_reg ? {FieldW{1'b0}} : ram_rdata[2*FieldW+:FieldW];
+      flat_reg    <= fresh_record_reg ? {FieldW{1'b0}} : ram_rdata[3*FieldW+:FieldW];
     end
 
     // Smooth the detector powers
@@ -583,6 +604,8 @@ module mh_dtd #(
         pes_reg    <= pds_reg;
         peak_reg   <= PeakNone;
         settle_reg <= {FieldW{1'b0}};
+        level_reg  <= PeakNone;
+        flat_reg   <= {FieldW{1'b0}};
       end
       if ((mode_reg == `MH_MODE_CLEAR) || dt_reg) begin
         epc_run_reg <= {FieldW{1'b0}};
@@ -611,18 +634,35 @@ module mh_dtd #(
       div_run_reg <= div_grow ? run_increment(div_run_reg) : {FieldW{1'b0}};
     end
 
+    // Follow ERLE upward and count the samples since its last rise
+    if ((step_reg == StepRuns) && track_reg) begin
+      if (rise_grow) begin
+        level_reg <= erle;
+        flat_reg  <= {FieldW{1'b0}};
+      end else begin
+        flat_reg <= run_increment(flat_reg);
+      end
+    end
+
     // Act on the declarations, divergence last
     if ((step_reg == StepDeclare) && epc_now) begin
       boost_reg   <= boost_time_reg;
       peak_reg    <= erle;
       epc_run_reg <= {FieldW{1'b0}};
+      level_reg   <= erle;
+      flat_reg    <= {FieldW{1'b0}};
     end
     if ((step_reg == StepDeclare) && diverge_now) begin
       peak_reg    <= PeakNone;
       epc_run_reg <= {FieldW{1'b0}};
       div_run_reg <= {FieldW{1'b0}};
+      level_reg   <= PeakNone;
+      flat_reg    <= {FieldW{1'b0}};
     end
   end
+
+  // Lower the step once the powers have settled and ERLE has stayed flat
+  assign fine_now = settled_reg && (flat_reg >= fine_time_reg);
 
   // Write the channel flags
   // A restart in the same cycle wins, so the channel starts fresh.
@@ -631,16 +671,19 @@ module mh_dtd #(
       fresh_reg      <= ChannelMask;
       dt_flag_reg    <= {Channels{1'b0}};
       boost_flag_reg <= {Channels{1'b0}};
+      fine_flag_reg  <= {Channels{1'b0}};
     end else begin
       for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin
         if (chan_restart[channel]) begin
           fresh_reg[channel]      <= 1'b1;
           dt_flag_reg[channel]    <= 1'b0;
           boost_flag_reg[channel] <= 1'b0;
+          fine_flag_reg[channel]  <= 1'b0;
         end else if (commit && (channel_reg == channel[ChW-1:0])) begin
           if (step_reg == StepFlags) begin
             dt_flag_reg[channel]    <= dt_reg;
             boost_flag_reg[channel] <= (boost_reg != {FieldW{1'b0}});
+            fine_flag_reg[channel]  <= fine_now;
           end
           if (step_reg == StepLast) begin
             fresh_reg[channel] <= 1'b0;
@@ -675,6 +718,7 @@ module mh_dtd #(
   assign dtd_done = done_reg;
   assign dtd_freeze = dt_flag_reg & ChannelMask;
   assign dtd_boost = boost_flag_reg & ChannelMask;
+  assign dtd_fine = fine_flag_reg & ChannelMask;
   assign dtd_clear_valid = diverge_pulse_reg;
   assign dtd_clear_channel = stat_channel_reg;
   assign dtd_epc = epc_pulse_reg;

@@ -61,6 +61,8 @@ module mh_lec #(
   wire [                31:0] cfg_epc_detect;
   wire [                31:0] cfg_epc_boost;
   wire [                31:0] cfg_diverge;
+  wire [                31:0] cfg_fine_step;
+  wire [                31:0] cfg_fine_rise;
   wire [                31:0] cfg_nlp_gate;
   wire [                31:0] cfg_nlp_ramp;
   wire [                31:0] cfg_nlp_background;
@@ -162,6 +164,7 @@ module mh_lec #(
   wire                        dtd_done;
   wire [                31:0] dtd_freeze;
   wire [                31:0] dtd_boost;
+  wire [                31:0] dtd_fine;
   wire                        dtd_clear_valid;
   wire [        `MH_CH_W-1:0] dtd_clear_channel;
   wire                        norm_far_valid;
@@ -357,6 +360,7 @@ module mh_lec #(
       .cfg_eps(cfg_eps),
       .cfg_far_floor(cfg_far_floor),
       .cfg_epc_boost(cfg_epc_boost),
+      .cfg_fine_step(cfg_fine_step),
       .job_valid(job_valid),
       .job_channel(job_channel),
       .step_a(step_a),
@@ -385,6 +389,7 @@ module mh_lec #(
       .tone_done(tone_done),
       .dtd_freeze(dtd_freeze),
       .dtd_boost(dtd_boost),
+      .dtd_fine(dtd_fine),
       .dtd_clear_valid(dtd_clear_valid),
       .dtd_clear_channel(dtd_clear_channel),
       .tone_disable(tone_disable),
@@ -425,10 +430,13 @@ module mh_lec #(
       .cfg_epc_detect(cfg_epc_detect),
       .cfg_epc_boost(cfg_epc_boost),
       .cfg_diverge(cfg_diverge),
+      .cfg_fine_step(cfg_fine_step),
+      .cfg_fine_rise(cfg_fine_rise),
       .dtd_idle(dtd_idle),
       .dtd_done(dtd_done),
       .dtd_freeze(dtd_freeze),
       .dtd_boost(dtd_boost),
+      .dtd_fine(dtd_fine),
       .dtd_clear_valid(dtd_clear_valid),
       .dtd_clear_channel(dtd_clear_channel),
       .dtd_epc(dtd_epc),
@@ -584,6 +592,8 @@ module mh_lec #(
       .cfg_epc_detect(cfg_epc_detect),
       .cfg_epc_boost(cfg_epc_boost),
       .cfg_diverge(cfg_diverge),
+      .cfg_fine_step(cfg_fine_step),
+      .cfg_fine_rise(cfg_fine_rise),
       .cfg_nlp_gate(cfg_nlp_gate),
       .cfg_nlp_ramp(cfg_nlp_ramp),
       .cfg_nlp_background(cfg_nlp_background),

@@ -18,6 +18,7 @@ module mh_norm #(
     input  wire [                31:0] cfg_eps,
     input  wire [                31:0] cfg_far_floor,
     input  wire [                31:0] cfg_epc_boost,
+    input  wire [                31:0] cfg_fine_step,
     input  wire                        job_valid,
     input  wire [        `MH_CH_W-1:0] job_channel,
     output wire [    `MH_STEP_A_W-1:0] step_a,
@@ -46,6 +47,7 @@ module mh_norm #(
     input  wire                        tone_done,
     input  wire [                31:0] dtd_freeze,
     input  wire [                31:0] dtd_boost,
+    input  wire [                31:0] dtd_fine,
     input  wire                        dtd_clear_valid,
     input  wire [        `MH_CH_W-1:0] dtd_clear_channel,
     input  wire [                31:0] tone_disable,
@@ -116,7 +118,8 @@ module mh_norm #(
   reg                            restart_seen_reg;
   wire                           write_back;
   wire    [             MuW-1:0] mu_epc;
-  wire    [             MuW-1:0] mu_eff;
+  wire    [             MuW-1:0] mu_fine;
+  reg     [             MuW-1:0] mu_eff;
 
   // Completion of every tail unit
   reg                            record_busy_reg;
@@ -242,9 +245,20 @@ module mh_norm #(
     end
   end
 
-  // Raise the step while the detector's flag is set
-  assign mu_epc = cfg_epc_boost[MuW-1:0];
-  assign mu_eff = (dtd_boost[rec_channel] && (mu_epc > cfg_mu)) ? mu_epc : cfg_mu;
+  // Raise or lower the step by the detector's flags
+  // The raised step wins when both flags are set.
+  assign mu_epc  = cfg_epc_boost[MuW-1:0];
+  assign mu_fine = cfg_fine_step[MuW-1:0];
+
+  always @(*) begin
+    if (dtd_boost[rec_channel]) begin
+      mu_eff = (mu_epc > cfg_mu) ? mu_epc : cfg_mu;
+    end else if (dtd_fine[rec_channel]) begin
+      mu_eff = (mu_fine < cfg_mu) ? mu_fine : cfg_mu;
+    end else begin
+      mu_eff = cfg_mu;
+    end
+  end
 
   always @(posedge clk) begin
     if (take) begin
@@ -367,6 +381,7 @@ module mh_norm #(
     state_next[`MH_STATE_DISABLED] = disable_reg;
     state_next[`MH_STATE_DOUBLE_TALK] = dtd_freeze[channel_reg];
     state_next[`MH_STATE_EPC] = dtd_boost[channel_reg];
+    state_next[`MH_STATE_NORM_FINE] = dtd_fine[channel_reg];
   end
 
   always @(posedge clk) begin

@@ -190,7 +190,10 @@ module mh_regs_chan (
   end
 
   assign snap_state = {
-    snap_nlp_reg[`MH_NLP_STATE_FIT], snap_nlp_reg[`MH_NLP_STATE_GATE], snap_state_reg
+    snap_state_reg[`MH_STATE_NORM_FINE],
+    snap_nlp_reg[`MH_NLP_STATE_FIT],
+    snap_nlp_reg[`MH_NLP_STATE_GATE],
+    snap_state_reg[`MH_STATE_NORM_FINE-1:0]
   };
   assign snap_erle = snap_erle_reg;
   assign snap_tone = snap_tone_reg;

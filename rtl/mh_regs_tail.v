@@ -19,6 +19,8 @@ module mh_regs_tail (
     output wire [31:0] cfg_epc_detect,
     output wire [31:0] cfg_epc_boost,
     output wire [31:0] cfg_diverge,
+    output wire [31:0] cfg_fine_step,
+    output wire [31:0] cfg_fine_rise,
     output wire [31:0] cfg_nlp_gate,
     output wire [31:0] cfg_nlp_ramp,
     output wire [31:0] cfg_nlp_background,
@@ -35,7 +37,7 @@ module mh_regs_tail (
 
   localparam integer DataW = `MH_APB_DATA_W;
   localparam integer AddrW = `MH_APB_ADDR_W;
-  localparam integer Count = 17;
+  localparam integer Count = 19;
 
   // Register indices
   localparam integer DtdGeigel = 0;
@@ -55,9 +57,13 @@ module mh_regs_tail (
   localparam integer ToneRotWb = 14;
   localparam integer ToneRelease = 15;
   localparam integer ToneSine = 16;
+  localparam integer FineStep = 17;
+  localparam integer FineRise = 18;
 
   // Addresses, field masks and reset values, index 0 in the low bits
   localparam [Count*AddrW-1:0] Addresses = {
+    `MH_REG_FINE_RISE,
+    `MH_REG_FINE_STEP,
     `MH_REG_TONE_SINE,
     `MH_REG_TONE_RELEASE,
     `MH_REG_TONE_ROT_WB,
@@ -78,6 +84,8 @@ module mh_regs_tail (
   };
 
   localparam [Count*DataW-1:0] Masks = {
+    `MH_MASK_FINE_RISE,
+    `MH_MASK_FINE_STEP,
     `MH_MASK_TONE_SINE,
     `MH_MASK_TONE_RELEASE,
     `MH_MASK_TONE_ROT_WB,
@@ -98,6 +106,8 @@ module mh_regs_tail (
   };
 
   localparam [Count*DataW-1:0] Resets = {
+    `MH_RESET_FINE_RISE,
+    `MH_RESET_FINE_STEP,
     `MH_RESET_TONE_SINE,
     `MH_RESET_TONE_RELEASE,
     `MH_RESET_TONE_ROT_WB,
@@ -162,6 +172,8 @@ module mh_regs_tail (
   assign cfg_epc_detect = active_reg[EpcDetect*DataW+:DataW];
   assign cfg_epc_boost = active_reg[EpcBoost*DataW+:DataW];
   assign cfg_diverge = active_reg[Diverge*DataW+:DataW];
+  assign cfg_fine_step = active_reg[FineStep*DataW+:DataW];
+  assign cfg_fine_rise = active_reg[FineRise*DataW+:DataW];
   assign cfg_nlp_gate = active_reg[NlpGate*DataW+:DataW];
   assign cfg_nlp_ramp = active_reg[NlpRamp*DataW+:DataW];
   assign cfg_nlp_background = active_reg[NlpBackground*DataW+:DataW];

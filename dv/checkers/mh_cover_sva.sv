@@ -67,6 +67,7 @@ module mh_cover_sva #(
 
     input logic [        31:0] dtd_freeze,
     input logic [        31:0] dtd_boost,
+    input logic [        31:0] dtd_fine,
     input logic                dtd_clear_valid,
     input logic [`MH_CH_W-1:0] dtd_clear_channel,
     input logic                dtd_epc,
@@ -371,6 +372,15 @@ module mh_cover_sva #(
   c_detector_boost_end :
   cover property (@(posedge clk) disable iff (!rst_n) (~dtd_boost & $past(dtd_boost)) != 32'd0);
 
+  c_detector_fine_start :
+  cover property (@(posedge clk) disable iff (!rst_n) (dtd_fine & ~$past(dtd_fine)) != 32'd0);
+
+  c_detector_fine_end :
+  cover property (@(posedge clk) disable iff (!rst_n) (~dtd_fine & $past(dtd_fine)) != 32'd0);
+
+  c_detector_fine_with_boost :
+  cover property (@(posedge clk) disable iff (!rst_n) (dtd_fine & dtd_boost) != 32'd0);
+
   c_detector_diverge_clear :
   cover property (@(posedge clk) disable iff (!rst_n) dtd_clear_valid);
 
@@ -573,6 +583,7 @@ bind mh_lec mh_cover_sva #(
     .late_rout(late_rout),
     .dtd_freeze(dtd_freeze),
     .dtd_boost(dtd_boost),
+    .dtd_fine(dtd_fine),
     .dtd_clear_valid(dtd_clear_valid),
     .dtd_clear_channel(dtd_clear_channel),
     .dtd_epc(dtd_epc),

@@ -14,10 +14,12 @@ module mh_dtd_sva #(
     input wire                      rec_missing,
     input wire [    `MH_MODE_W-1:0] rec_mode,
     input wire [              31:0] cfg_dtd_ncc,
+    input wire [              31:0] cfg_fine_step,
     input wire                      dtd_idle,
     input wire                      dtd_done,
     input wire [              31:0] dtd_freeze,
     input wire [              31:0] dtd_boost,
+    input wire [              31:0] dtd_fine,
     input wire                      dtd_clear_valid,
     input wire [      `MH_CH_W-1:0] dtd_clear_channel,
     input wire                      dtd_epc,
@@ -46,6 +48,8 @@ module mh_dtd_sva #(
   localparam integer TrainedW = 8;
   localparam integer DbFracW = 8;
   localparam [ErleW-1:0] ErleNone = 16'h8000;
+  localparam integer FineTimeLsb = 16;
+  localparam integer FineTimeW = 16;
 
   integer                       channel;
   integer                       word;
@@ -77,6 +81,16 @@ module mh_dtd_sva #(
   reg          [    TrackW-1:0] least_track    [Channels];
   wire         [    TrackW-1:0] record_track;
   wire                          settled;
+
+  // Adapting records since the channel's last clearing pass, echo-path change
+  // or divergence, which bound the samples without an ERLE rise, and the
+  // smallest FINE_STEP.TIME among them
+  int unsigned                  flat_count     [Channels];
+  reg          [ FineTimeW-1:0] least_time     [Channels];
+  wire         [ FineTimeW-1:0] record_time;
+  reg          [  Channels-1:0] fine_prev;
+  wire         [  Channels-1:0] fine_rise;
+  wire                          flat_enough;
 
   // Context words written since the channel's last restart
   reg          [     Depth-1:0] written;
@@ -211,6 +225,42 @@ module mh_dtd_sva #(
 
   assign settled = adapt_count[taken_channel] >= (32'd1 << least_track[taken_channel]);
 
+  // Count the adapting records after each restart of the ERLE level
+  // The events of a record pulse after its flags are written, so a count
+  // restarted by an event never holds the record that declared it.
+  assign record_time = cfg_fine_step[FineTimeLsb+:FineTimeW];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (channel = 0; channel < Channels; channel = channel + 1) begin
+        flat_count[channel] <= 0;
+        least_time[channel] <= {FineTimeW{1'b1}};
+      end
+    end else begin
+      if (rec_taken && !rec_missing && (rec_mode == `MH_MODE_CLEAR)) begin
+        flat_count[rec_channel] <= 0;
+        least_time[rec_channel] <= {FineTimeW{1'b1}};
+      end else if (rec_taken && !rec_missing && (rec_mode == `MH_MODE_ADAPT)) begin
+        flat_count[rec_channel] <= flat_count[rec_channel] + 1;
+        if (record_time < least_time[rec_channel]) begin
+          least_time[rec_channel] <= record_time;
+        end
+      end
+      if (dtd_epc || dtd_diverge) begin
+        flat_count[taken_channel] <= 0;
+        least_time[taken_channel] <= {FineTimeW{1'b1}};
+      end
+      for (channel = 0; channel < Channels; channel = channel + 1) begin
+        if (chan_restart[channel]) begin
+          flat_count[channel] <= 0;
+          least_time[channel] <= {FineTimeW{1'b1}};
+        end
+      end
+    end
+  end
+
+  assign flat_enough = flat_count[taken_channel] >= least_time[taken_channel];
+
   // Find rising freeze flags
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -221,6 +271,17 @@ module mh_dtd_sva #(
   end
 
   assign freeze_rise = dtd_freeze & ~freeze_prev;
+
+  // Find rising fine flags
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fine_prev <= {Channels{1'b0}};
+    end else begin
+      fine_prev <= dtd_fine;
+    end
+  end
+
+  assign fine_rise = dtd_fine & ~fine_prev;
   assign best_trained = $signed(
       {best_erle[taken_channel][ErleW-1], best_erle[taken_channel]}
   ) >= $signed(
@@ -284,11 +345,11 @@ module mh_dtd_sva #(
   // Flags
   a_flags_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((dtd_freeze | dtd_boost) & ~ChannelMask) == 32'd0);
+      ((dtd_freeze | dtd_boost | dtd_fine) & ~ChannelMask) == 32'd0);
 
   a_restart_clears_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((chan_restart & ChannelMask) != 0) |=> (((dtd_freeze | dtd_boost) & $past(
+      ((chan_restart & ChannelMask) != 0) |=> (((dtd_freeze | dtd_boost | dtd_fine) & $past(
       chan_restart
   )) == 32'd0));
 
@@ -299,6 +360,8 @@ module mh_dtd_sva #(
       dtd_freeze
   ) && $stable(
       dtd_boost
+  ) && $stable(
+      dtd_fine
   )));
 
   // Double talk starts only on a confirmed hit of a trained channel
@@ -315,6 +378,21 @@ module mh_dtd_sva #(
 
   c_freeze_rise :
   cover property (@(posedge clk) disable iff (!rst_n) freeze_rise != 32'd0);
+
+  // The fine step starts only on a settled channel whose ERLE has stayed flat
+  a_fine_rise_own_channel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fine_rise != 32'd0) |-> (waiting_finish && !taken_missing &&
+      (fine_rise == (32'd1 << taken_channel))));
+
+  a_fine_rise_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) (fine_rise != 32'd0) |-> settled);
+
+  a_fine_rise_flat :
+  assert property (@(posedge clk) disable iff (!rst_n) (fine_rise != 32'd0) |-> flat_enough);
+
+  c_fine_rise :
+  cover property (@(posedge clk) disable iff (!rst_n) fine_rise != 32'd0);
 
   // Context RAM
   a_read_after_write :
@@ -341,10 +419,12 @@ bind mh_dtd mh_dtd_sva #(
     .rec_missing(rec_missing),
     .rec_mode(rec_mode),
     .cfg_dtd_ncc(cfg_dtd_ncc),
+    .cfg_fine_step(cfg_fine_step),
     .dtd_idle(dtd_idle),
     .dtd_done(dtd_done),
     .dtd_freeze(dtd_freeze),
     .dtd_boost(dtd_boost),
+    .dtd_fine(dtd_fine),
     .dtd_clear_valid(dtd_clear_valid),
     .dtd_clear_channel(dtd_clear_channel),
     .dtd_epc(dtd_epc),

@@ -5,6 +5,12 @@
 lint_off -rule UNUSEDSIGNAL -file "rtl/mh_norm.v" -match "*'cfg_epc_boost'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/mh_dtd.v" -match "*'cfg_epc_boost'*"
 
+// FINE_STEP is split the same way (mh_norm reads MU_FINE and mh_dtd reads TIME),
+// and the upper half of FINE_RISE holds no field
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_norm.v" -match "*'cfg_fine_step'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_dtd.v" -match "*'cfg_fine_step'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_dtd.v" -match "*'cfg_fine_rise'*"
+
 // mh_nlp forms Sout from e(n), d(n) and the disable flag, so the record's own Sout
 // field, which the filter's unit testbench checks, has no reader at the top level
 lint_off -rule UNUSEDSIGNAL -file "rtl/mh_lec.v" -match "*'rec_sout'*"
