@@ -771,6 +771,13 @@ The lower misadjustment raises the conventional ERLE a little, which can clear
 the flag again for TIME samples. Setting MU_FINE to MU or above switches the
 fine step off.
 
+Note that ERLE from the tracking powers rises no faster than ``Pes`` forgets,
+which is about 4.3 dB per 2^TRACK tracking samples. On a quiet channel that
+converges quickly, ERLE therefore keeps rising by more than RISE for about
+``ERLE / 4.3 * 2^TRACK`` tracking samples, and the fine flag is set only TIME
+tracking samples after that. A narrowband channel that levels off near 40 dB
+sets it after about 5,800 tracking samples (0.7 s).
+
 Tone disabler
 ~~~~~~~~~~~~~
 
