@@ -501,11 +501,11 @@ produces them:
 
 #. ``mh_norm`` updates E(n) and the far-end activity ``far`` of sample n.
 #. The double-talk detector processes the record with ``far`` and the pass mode
-   of sample n. It gives ``dt``, ERL, ERLE, the raised-step flag and any
-   divergence clear.
+   of sample n. It gives ``dt``, ERL, ERLE, the raised-step and fine flags
+   and any divergence clear.
 #. The tone disabler processes the record. It gives ANSWER and REVERSAL.
 #. ``mh_norm`` computes the step scalars for the next pass, with ``mu_eff``
-   from the raised-step flag as it was before step 2.
+   from the raised-step and fine flags as they were before step 2.
 #. The nonlinear processor forms Sout(n) from the record, ``far``, ``dt``, ERL,
    ERLE after step 2 and the tone flags after step 3.
 
@@ -515,18 +515,18 @@ five steps (see Pass modes).
 Detectors
 ---------
 
-The double-talk detector (``mh_dtd``) freezes adaptation during double talk
-and raises or resets it on echo-path changes and divergence. The tone disabler
-(``mh_tone``) switches off the nonlinear processor or the whole canceller for
-modem and fax calls.
+The double-talk detector (``mh_dtd``) freezes adaptation during double talk,
+raises or resets it on echo-path changes and divergence, and lowers the step
+once the channel has converged. The tone disabler (``mh_tone``) switches off
+the nonlinear processor or the whole canceller for modem and fax calls.
 
 Double-talk detector
 ~~~~~~~~~~~~~~~~~~~~
 
 ``mh_dtd`` decides for every sample of a channel whether the near end is
 talking over the echo, and it tracks the channel's ERL and ERLE, echo-path
-changes and divergence. It reads the pass record of sample n and the far-end
-activity that ``mh_norm`` computes for the same sample:
+changes, divergence and convergence. It reads the pass record of sample n and
+the far-end activity that ``mh_norm`` computes for the same sample:
 
 .. list-table::
    :header-rows: 1
@@ -552,7 +552,8 @@ activity that ``mh_norm`` computes for the same sample:
 
 A record uses the configuration that is active when it is taken. A record whose
 Rin or Sin was missing changes nothing in the detector, so the flags, the
-statistics and the raised-step count of the previous sample stay as they were.
+statistics, the raised-step count, ``level`` and ``flat`` of the previous
+sample stay as they were.
 A missing record of a fresh channel reports the statistics of the initial
 context, so ``CH_ERLE`` reads zero after a restart until the first record that
 is not missing.
@@ -585,7 +586,8 @@ The detector processes a record that is not missing in this order::
     if boost > 0: boost = boost - 1
 
     # restart tracking after a clearing pass, break runs on double talk
-    if mode = CLEAR: Pes = Pds, peak = -2^15, settle = 0, epc_run = 0, div_run = 0
+    if mode = CLEAR: Pes = Pds, peak = -2^15, settle = 0, epc_run = 0, div_run = 0,
+                     level = -2^15, flat = 0
     if dt = 1:       epc_run = 0, div_run = 0
 
     # tracking sample
@@ -596,17 +598,26 @@ The detector processes a record that is not missing in this order::
         erle = dB(Pds, Pes)
         settle  = min(settle + 1, 65535)
         if settle >= 2^TRACK: peak = max(peak, erle)     16-bit signed
+        if erle - level > RISE: level = erle, flat = 0   exact, signed
+        else:                   flat = min(flat + 1, 65535)
         epc_run = min(epc_run + 1, 65535) if peak - erle > DROP, else 0
         div_run = min(div_run + 1, 65535) if erle < LIMIT, else 0
         epc     = epc_run > 0 and epc_run >= HOLD
         diverge = div_run > 0 and div_run >= DIVERGE.TIME
-        if epc:     boost = EPC_BOOST.TIME, peak = erle, epc_run = 0
-        if diverge: peak = -2^15, epc_run = 0, div_run = 0
+        if epc:     boost = EPC_BOOST.TIME, peak = erle, epc_run = 0,
+                    level = erle, flat = 0
+        if diverge: peak = -2^15, epc_run = 0, div_run = 0,
+                    level = -2^15, flat = 0
 
-``hang``, ``settle``, ``epc_run``, ``div_run`` and ``boost`` are 16-bit
-unsigned. ``settle`` counts the tracking samples since the last clearing pass.
-A peak of -2^15 means that no ERLE has been counted since the last restart,
-clear or divergence.
+    # fine step, from the state after this record
+    fine = settle >= 2^TRACK and flat >= FINE_STEP.TIME
+
+``hang``, ``settle``, ``epc_run``, ``div_run``, ``boost`` and ``flat`` are
+16-bit unsigned, and ``level`` is 16-bit signed dB Q8.8 like ``peak``.
+``settle`` counts the tracking samples since the last clearing pass. A peak of
+-2^15 means that no ERLE has been counted since the last restart, clear or
+divergence. ``level`` is the ERLE at its last rise, and ``flat`` counts the
+tracking samples since then.
 
 Double talk
 ^^^^^^^^^^^
@@ -708,10 +719,12 @@ record and computes that record's step scalars with ``mu_eff`` in place of
 ``MU``::
 
     mu_eff = max(MU, MU_EPC)     raised-step flag set
+    mu_eff = min(MU, MU_FINE)    fine flag set and raised-step flag clear
     mu_eff = MU                  otherwise
 
 A declaration on sample n therefore raises the scalars of samples n+1 to
-n+TIME, counting only records that were not missing.
+n+TIME, counting only records that were not missing. The fine flag is
+described in Fine step.
 
 Divergence is declared when ERLE stays below LIMIT for DIVERGE.TIME consecutive
 tracking samples. It requests a clear of the channel, which sets its
@@ -727,6 +740,36 @@ ends. Near-end speech that the detector misses also lowers the conventional
 ERLE, and an echo-path change can be declared within a few hundred samples of
 the end of a long double-talk period. Its only effect is a raised step for
 TIME samples.
+
+Fine step
+^^^^^^^^^
+
+Near-end noise leaves a misadjustment in the coefficients that grows with the
+step. At MU = 0.25 it holds the ERLE with the noise removed near 32 dB when
+the noise is 24 dB below the echo. The detector therefore lowers the step
+once ERLE has stopped rising. ``level`` follows ERLE upward in steps of more
+than RISE, and ``flat`` counts the tracking samples since the last such step.
+The fine flag is set after a record when ``settle >= 2^TRACK`` and
+``flat >= FINE_STEP.TIME``, and it reads as ``CH_STATE.FINE``. ``mh_norm``
+samples it together with the raised-step flag and uses ``min(MU, MU_FINE)``
+as ``mu_eff`` (see Echo-path change and divergence). The raised step wins when
+both flags are set.
+
+A clearing pass and a divergence restart ``level`` from -2^15, so the fine
+flag stays clear for at least 2^TRACK tracking samples. An echo-path change
+restarts ``level`` from the current ERLE and clears ``flat``, so the raised
+step runs first and the fine step returns only after TIME tracking samples
+without a rise. ERLE falling never clears the flag, and a small echo-path
+change that is not declared is tracked at the fine step.
+
+At the reset values the fine step is three eighths of the reset MU, and it
+starts after 1,024 tracking samples (128 ms narrowband, 64 ms wideband) in
+which ERLE has not risen by more than 0.5 dB. The conventional ERLE that drives
+the rule is capped by the noise, so on a noisy channel it levels off before the
+filter has converged, and TIME must be long enough to let the fast step finish.
+The lower misadjustment raises the conventional ERLE a little, which can clear
+the flag again for TIME samples. Setting MU_FINE to MU or above switches the
+fine step off.
 
 Tone disabler
 ~~~~~~~~~~~~~
@@ -897,9 +940,10 @@ Detector context
 ~~~~~~~~~~~~~~~~
 
 Both units keep their per-channel state in a single-port RAM behind the
-``mh_ram_sp`` wrapper, with ``DEPTH = 8*NUM_CHANNELS`` and ``WIDTH = 48``. Word
-w of channel c is at address ``8*c + w``. The flags that the pass-mode lookup
-and ``mh_norm`` read are flops.
+``mh_ram_sp`` wrapper, with ``DEPTH = 8*NUM_CHANNELS``. ``WIDTH`` is 64 in
+``mh_dtd`` and 48 in ``mh_tone``. Word w of channel c is at address
+``8*c + w``. The flags that the pass-mode lookup and ``mh_norm`` read are
+flops.
 
 .. list-table::
    :header-rows: 1
@@ -912,13 +956,15 @@ and ``mh_norm`` read are flops.
      - ``Pd``, ``Py``, ``Pyd``, ``Px``, ``Pds``, ``Pes`` in bits [46:0]
    * - mh_dtd
      - 6
-     - [15:0] ``hang``, [31:16] ``peak``, [47:32] ``epc_run``
+     - [15:0] ``hang``, [31:16] ``peak``, [47:32] ``epc_run``, [63:48]
+       ``level``
    * - mh_dtd
      - 7
-     - [15:0] ``div_run``, [31:16] ``boost``, [47:32] ``settle``
+     - [15:0] ``div_run``, [31:16] ``boost``, [47:32] ``settle``, [63:48]
+       ``flat``
    * - mh_dtd
      - flops
-     - ``dt`` and raised-step flag per channel, fresh per channel
+     - ``dt``, raised-step and fine flags per channel, fresh per channel
    * - mh_tone
      - 0, 3
      - Rin, Sin: [23:0] ``s1``, [47:24] ``s2``
@@ -938,11 +984,11 @@ and ``mh_norm`` read are flops.
 Reset marks every channel fresh, and ``chan_restart`` marks the channels it
 names. The record of a fresh channel uses the initial context instead of
 reading the RAM, writes every word it uses and clears the fresh bit. The
-initial context is zero in every field except ``peak``, which is -2^15. A
-missing record leaves a fresh ``mh_dtd`` channel fresh, because the detector
-ignores it. The restart pulse also clears the channel's ``dt``, raised-step,
-ANSWER and REVERSAL flops, so the first pass after a restart is neither frozen
-nor disabled by a detector. If a restart names the channel whose record is in
+initial context is zero in every field except ``peak`` and ``level``, which
+are -2^15. A missing record leaves a fresh ``mh_dtd`` channel fresh, because
+the detector ignores it. The restart pulse also clears the channel's ``dt``,
+raised-step, fine, ANSWER and REVERSAL flops, so the first pass after a
+restart is neither frozen nor disabled by a detector. If a restart names the channel whose record is in
 progress, the unit discards that record's writes and events and the channel
 stays fresh.
 
@@ -985,6 +1031,10 @@ Detector signals
      - dtd
      - norm
      - Bitmap of the raised-step flag
+   * - ``dtd_fine``
+     - dtd
+     - norm
+     - Bitmap of the fine flag
    * - ``dtd_clear_valid``, ``dtd_clear_channel``
      - dtd
      - norm
@@ -1714,6 +1764,15 @@ accepted strobe like the other SH registers.
      - 0x0320_FA00
      - [15:0] LIMIT, signed ERLE in dB, Q8.8; [31:16] TIME, consecutive
        tracking samples below the limit
+   * - 0x094
+     - FINE_STEP
+     - 0x0400_1800
+     - [15:0] MU_FINE, Q0.16; [31:16] TIME, tracking samples without an ERLE
+       rise before the fine step
+   * - 0x098
+     - FINE_RISE
+     - 0x0000_0080
+     - [15:0] RISE, ERLE rise in dB, unsigned Q8.8
    * - 0x0A0
      - NLP_GATE
      - 0x0400_1200
@@ -1790,7 +1849,7 @@ Channel c has eight words at ``0x400 + 0x20*c``. Channels at or above
      - RO snapshot
      - [0] CLEAR_PENDING, [1] FAR_ACTIVE, [2] MISSING (last sample),
        [4:3] MODE of the last pass, [5] DISABLED, [6] DOUBLE_TALK, [7] EPC,
-       [8] NLP_GATE, [9] CNG_FIT
+       [8] NLP_GATE, [9] CNG_FIT, [10] FINE
    * - 0x04
      - CH_POWER
      - RO snapshot
@@ -1820,7 +1879,8 @@ Channel c has eight words at ``0x400 + 0x20*c``. Channels at or above
      - RO snapshot
      - [0] ANSWER, [1] REVERSAL
 
-The MODE field uses 0 ADAPT, 1 CLEAR, 2 HOLD and 3 HOLD_ZERO. NLP_GATE is the
+The MODE field uses 0 ADAPT, 1 CLEAR, 2 HOLD and 3 HOLD_ZERO. EPC and FINE are
+the detector's raised-step and fine flags after the last record. NLP_GATE is the
 processor's ``gate`` and CNG_FIT its ``fit`` after the last record. ``CH_STATE``,
 ``CH_POWER`` and ``CH_L1`` of a channel that has not yet been processed since
 reset read zero.
@@ -2063,7 +2123,8 @@ Events and statistics
      - Statistics of a processed sample
    * - ``stat_power``, ``stat_l1``, ``stat_state``
      - norm
-     - 32, 32 and 8 bits, the CH_POWER, CH_L1 and CH_STATE values
+     - 32, 32 and 9 bits, the CH_POWER value, the CH_L1 value, and CH_STATE
+       bits [7:0] with FINE in bit 8
 
 ``mh_regs`` provides the active configuration as ``cfg_enable``,
 ``cfg_wideband``, ``cfg_freeze``, ``cfg_bypass`` (bitmaps), ``cfg_mu``,
@@ -2094,10 +2155,11 @@ needs (``rec_taken``, ``rec_channel``, ``rec_subframe``, ``rec_wideband``,
 configuration bus is named ``cfg_`` and the register name in lower case, and
 carries the whole 32-bit active register (``cfg_dtd_geigel``,
 ``cfg_dtd_ncc``, ``cfg_epc_detect``, ``cfg_epc_boost``, ``cfg_diverge``,
-``cfg_nlp_gate``, ``cfg_nlp_ramp``, ``cfg_nlp_background``, ``cfg_nlp_cng``,
-``cfg_tone_coef``, ``cfg_tone_block``, ``cfg_tone_level``,
-``cfg_tone_timing``, ``cfg_tone_rot_nb``, ``cfg_tone_rot_wb``,
-``cfg_tone_release``, ``cfg_tone_sine``). The channel bitmaps
+``cfg_fine_step``, ``cfg_fine_rise``, ``cfg_nlp_gate``, ``cfg_nlp_ramp``,
+``cfg_nlp_background``, ``cfg_nlp_cng``, ``cfg_tone_coef``,
+``cfg_tone_block``, ``cfg_tone_level``, ``cfg_tone_timing``,
+``cfg_tone_rot_nb``, ``cfg_tone_rot_wb``, ``cfg_tone_release``,
+``cfg_tone_sine``). The channel bitmaps
 ``cfg_nlp_enable`` and ``cfg_tone_enable`` are 32 bits. The remaining ports
 are:
 
@@ -2108,10 +2170,10 @@ are:
      - Inputs
      - Outputs
    * - ``mh_dtd``
-     - ``norm_far_valid``, ``norm_far_active``, the DTD, EPC and DIVERGE
-       configuration
+     - ``norm_far_valid``, ``norm_far_active``, the DTD, EPC, DIVERGE and
+       FINE configuration
      - ``dtd_idle``, ``dtd_done``, ``dtd_freeze``, ``dtd_boost``,
-       ``dtd_clear_valid``, ``dtd_clear_channel``, ``dtd_epc``,
+       ``dtd_fine``, ``dtd_clear_valid``, ``dtd_clear_channel``, ``dtd_epc``,
        ``dtd_diverge``, ``dtd_stat_valid``, ``dtd_stat_channel``,
        ``dtd_stat_erle``
    * - ``mh_tone``
@@ -2131,8 +2193,9 @@ are:
        ``nlp_stat_state``
    * - ``mh_norm``
      - ``dtd_idle``, ``tone_idle``, ``nlp_idle``, ``dtd_done``,
-       ``tone_done``, ``dtd_freeze``, ``dtd_boost``, ``dtd_clear_valid``,
-       ``dtd_clear_channel``, ``tone_disable``, ``cfg_epc_boost``,
+       ``tone_done``, ``dtd_freeze``, ``dtd_boost``, ``dtd_fine``,
+       ``dtd_clear_valid``, ``dtd_clear_channel``, ``tone_disable``,
+       ``cfg_epc_boost``, ``cfg_fine_step``,
        ``lp_recip_req``, ``lp_recip_in``
      - ``norm_far_valid``, ``norm_far_active``, ``lp_recip_ready``,
        ``lp_recip_valid``, ``lp_recip_mant``, ``lp_recip_exp``

@@ -41,6 +41,8 @@
 #define MH_LEC_EPC_DETECT        0x088u
 #define MH_LEC_EPC_BOOST         0x08Cu
 #define MH_LEC_DIVERGE           0x090u
+#define MH_LEC_FINE_STEP         0x094u
+#define MH_LEC_FINE_RISE         0x098u
 #define MH_LEC_NLP_GATE          0x0A0u
 #define MH_LEC_NLP_RAMP          0x0A4u
 #define MH_LEC_NLP_BACKGROUND    0x0A8u
@@ -164,6 +166,16 @@
 #define MH_LEC_DIVERGE_TIME_SHIFT         16
 #define MH_LEC_DIVERGE_TIME_MASK          0xFFFF0000u
 
+/* FINE_STEP */
+#define MH_LEC_FINE_STEP_MU_FINE_SHIFT    0
+#define MH_LEC_FINE_STEP_MU_FINE_MASK     0x0000FFFFu
+#define MH_LEC_FINE_STEP_TIME_SHIFT       16
+#define MH_LEC_FINE_STEP_TIME_MASK        0xFFFF0000u
+
+/* FINE_RISE */
+#define MH_LEC_FINE_RISE_RISE_SHIFT       0
+#define MH_LEC_FINE_RISE_RISE_MASK        0x0000FFFFu
+
 /* NLP_GATE */
 #define MH_LEC_NLP_GATE_THRESHOLD_SHIFT   0
 #define MH_LEC_NLP_GATE_THRESHOLD_MASK    0x0000FFFFu
@@ -247,6 +259,8 @@
 #define MH_LEC_CH_STATE_NLP_GATE_MASK        0x00000100u
 #define MH_LEC_CH_STATE_CNG_FIT_SHIFT        9
 #define MH_LEC_CH_STATE_CNG_FIT_MASK         0x00000200u
+#define MH_LEC_CH_STATE_FINE_SHIFT           10
+#define MH_LEC_CH_STATE_FINE_MASK            0x00000400u
 
 /* CH_STATE.MODE values */
 #define MH_LEC_MODE_ADAPT                 0u
@@ -302,6 +316,8 @@
 #define MH_LEC_EPC_DETECT_RESET           0x01900600u
 #define MH_LEC_EPC_BOOST_RESET            0x06408000u
 #define MH_LEC_DIVERGE_RESET              0x0320FA00u
+#define MH_LEC_FINE_STEP_RESET            0x04001800u
+#define MH_LEC_FINE_RISE_RESET            0x00000080u
 #define MH_LEC_NLP_GATE_RESET             0x04001200u
 #define MH_LEC_NLP_RAMP_RESET             0x08000200u
 #define MH_LEC_NLP_BACKGROUND_RESET       0x00400008u
