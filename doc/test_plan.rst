@@ -119,7 +119,12 @@ Tests
    * - ``selftest``
      - model
      - Reference model against vectors from an independent implementation of
-       the specification's arithmetic
+       the specification's arithmetic, and the fine-step rule against cases
+       worked by hand: a rise, a flat run to TIME, a fall, records that are
+       missing or not tracking, a rise of exactly RISE, restarts by a clearing
+       pass, a divergence and an echo-path change, and ``mu_eff`` in the step
+       scalars with ``MU_FINE`` below, equal to and above MU and under a
+       raised step
    * - ``filt_mem``
      - unit
      - Pass arithmetic, modes, saturation, fill masking and memory bus timing,
@@ -203,7 +208,10 @@ Tests
    * - ``erle``
      - erle
      - ERLE after 1 s against the 30 dB target, and sample dumps for the
-       floating-point IPNLMS, which must agree within 1 dB in every 10 ms window
+       floating-point IPNLMS, which must agree within 1 dB in every 10 ms
+       window. Each dump line carries the sample's ``mu_eff``, and the float
+       IPNLMS takes its step from there, because the step schedule is a
+       detector decision and not filter arithmetic
    * - ``pulse_far_end``
      - erle
      - Convergence on a pulse-train far end, which diverges under E(n)/L
@@ -240,6 +248,17 @@ Tests
      - Path inverted at half gain under a zero step: divergence declared, the
        clear held while ``CH_FREEZE`` is set and performed by the first active
        pass, ``DIVERGE_COUNT`` and ``IRQ_STATUS.DIVERGE``, reconvergence
+   * - ``dtd_fine``
+     - mid
+     - Narrowband and wideband channels converging at the reset settings:
+       ``CH_STATE.FINE`` read at the end of every frame until it reads one,
+       and every sample's ``mu_eff`` follows the raised-step and fine flags
+       of the sample before (MU, ``min(MU, MU_FINE)`` or
+       ``max(MU, MU_EPC)``). A ``CH_CLEAR`` drops the flag, which returns no
+       sooner than TIME tracking samples later. ``MU_FINE`` above MU keeps the
+       flag and the step at MU. An echo-path jump declares EPC, which drops
+       the flag and raises the step, and the flag returns no sooner than TIME
+       tracking samples after the declaration
    * - ``dtd_clipped_silent_far``
      - mid
      - Full-scale clipped Sin under far-end silence at ERL 6 to 12 dB, on

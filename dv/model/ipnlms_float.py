@@ -42,14 +42,22 @@ def read_dump(path):
     channel, wideband, taps, mu, ka, delta, eps = header
 
     data = np.loadtxt(path, comments="#", ndmin=2)
-    if data.shape[0] == 0 or data.shape[1] != 7:
-        raise DumpError(f"{path}: expected 7 columns 'n x d echo noise e mode'")
+    if data.shape[0] == 0:
+        raise DumpError(f"{path}: no samples")
+    if data.shape[1] == 7:
+        raise DumpError(f"{path}: no mu_eff column, the float IPNLMS needs the step of every "
+                        f"sample in 8 columns 'n x d echo noise e mode mu_eff'")
+    if data.shape[1] != 8:
+        raise DumpError(f"{path}: expected 8 columns 'n x d echo noise e mode mu_eff'")
     index = data[:, 0].astype(np.int64)
     if np.any(np.diff(index) != 1):
         raise DumpError(f"{path}: sample numbers are not consecutive")
     mode = data[:, 6].astype(np.int64)
     if np.any((mode < MODE_ADAPT) | (mode > MODE_HOLD_ZERO)):
         raise DumpError(f"{path}: mode outside 0 to 3")
+    step = data[:, 7].astype(np.int64)
+    if np.any((step < 0) | (step > 0xFFFF)):
+        raise DumpError(f"{path}: mu_eff outside 0 to 65535")
 
     return {
         "channel": channel,
@@ -65,16 +73,17 @@ def read_dump(path):
         "noise": data[:, 4],
         "e": data[:, 5],
         "mode": mode,
+        "step": step,
     }
 
 
 def run_ipnlms(dump):
-    """Return the float error with the dump's pass modes."""
+    """Return the float error with the dump's pass modes and steps."""
     taps = dump["taps"]
     x = dump["x"]
     d = dump["d"]
     mode = dump["mode"]
-    mu = dump["mu"] / REGISTER_SCALE
+    step = dump["step"] / REGISTER_SCALE
     uniform_gain = (dump["ka"] / REGISTER_SCALE) / taps
     proportional_gain = 2.0 * (1.0 - dump["ka"] / REGISTER_SCALE)
     delta = float(dump["delta"])
@@ -85,25 +94,36 @@ def run_ipnlms(dump):
     h = np.zeros(taps)
     error = np.zeros(len(x))
     previous_error = 0.0
+    previous_step = 0.0
 
     for n in range(len(x)):
         current = padded[n + 1:n + taps + 1][::-1]
 
-        # Update with the error and regressor of the previous sample
+        # Update with the error, step and regressor of the previous sample
         if mode[n] == MODE_ADAPT:
             regressor = padded[n:n + taps][::-1]
             magnitude = np.abs(h)
             gain = uniform_gain + proportional_gain * magnitude / (2.0 * magnitude.sum() + eps)
             norm = np.dot(gain, regressor * regressor) + delta
-            h += (mu * previous_error / norm) * gain * regressor
+            h += (previous_step * previous_error / norm) * gain * regressor
         elif mode[n] == MODE_CLEAR:
             h[:] = 0.0
 
         estimate = 0.0 if mode[n] in (MODE_CLEAR, MODE_HOLD_ZERO) else np.dot(h, current)
         error[n] = d[n] - estimate
         previous_error = error[n]
+        previous_step = step[n]
 
     return error
+
+
+def step_counts(dump):
+    """Each mu_eff that an adapting pass used, with its number of passes."""
+    used = dump["step"][:-1][dump["mode"][1:] == MODE_ADAPT]
+    values, counts = np.unique(used, return_counts=True)
+    if len(values) == 0:
+        return "none"
+    return ", ".join(f"0x{value:04X} on {count}" for value, count in zip(values, counts))
 
 
 def window_sums(values, length):
@@ -127,6 +147,7 @@ def check_channel(path, args):
 
     print(f"channel {channel}: {len(dump['x'])} samples, {dump['taps']} taps, running float IPNLMS",
           flush=True)
+    print(f"channel {channel}: steps of the adapting passes {step_counts(dump)}", flush=True)
     float_error = run_ipnlms(dump)
 
     echo_power = window_sums(dump["echo"] ** 2, length)[:count]

@@ -93,7 +93,7 @@ def update(h, a, b, s, u):
 
 LOG2_TABLE = [round(1024 * math.log2(1 + (2 * i + 1) / 128)) for i in range(64)]
 DET_DEFAULT = dict(geigel=0x00C84000, ncc=0x0696C000, detect=0x01900600,
-                   boost=0x06408000, diverge=0x0320FA00)
+                   boost=0x06408000, diverge=0x0320FA00, fine=0x04001800, rise=0x00000080)
 TONE_DEFAULT = dict(coef=0x56E3F5F5, block=0x0000A050, level=0x40001FE1,
                     timing=0x00322805, rot_nb=0x00007FFF, rot_wb=0x00007FFF,
                     release=0x00000019, sine=0x5DFE7F9B)
@@ -138,7 +138,10 @@ class Dtd:
         self.Pd = self.Py = self.Pyd = self.Px = self.Pds = self.Pes = 0
         self.hang = self.settle = self.epc_run = self.div_run = self.boost = 0
         self.peak = -(1 << 15)
+        self.level = -(1 << 15)
+        self.flat = 0
         self.dt = 0
+        self.fine = 0
         self.unsettled = 0
 
     def record(self, x, d, y, e, M, mode, far, missing, reg):
@@ -150,6 +153,7 @@ class Dtd:
                        and mode != 3)
             drop, hold = reg['detect'] & 0xFFFF, reg['detect'] >> 16
             limit, dtime = s16(reg['diverge']), reg['diverge'] >> 16
+            rise, ftime = reg['rise'] & 0xFFFF, reg['fine'] >> 16
             self.Pd = leak(self.Pd, d * d, smooth)
             self.Py = leak(self.Py, y * y, smooth)
             self.Pyd = leak(self.Pyd, y * d, smooth)
@@ -166,7 +170,7 @@ class Dtd:
                 self.boost -= 1
             if mode == 1:
                 self.Pes, self.peak, self.epc_run, self.div_run = self.Pds, -(1 << 15), 0, 0
-                self.settle = 0
+                self.settle, self.level, self.flat = 0, -(1 << 15), 0
             if self.dt:
                 self.epc_run = self.div_run = 0
             if far and not self.dt and mode == 0:
@@ -179,14 +183,21 @@ class Dtd:
                     self.peak = max(self.peak, erle)
                 elif erle > self.peak:
                     self.unsettled += 1
+                if erle - self.level > rise:
+                    self.level, self.flat = erle, 0
+                else:
+                    self.flat = min(self.flat + 1, 65535)
                 self.epc_run = min(self.epc_run + 1, 65535) if self.peak - erle > drop else 0
                 self.div_run = min(self.div_run + 1, 65535) if erle < limit else 0
                 epc = int(self.epc_run > 0 and self.epc_run >= hold)
                 div = int(self.div_run > 0 and self.div_run >= dtime)
                 if epc:
                     self.boost, self.peak, self.epc_run = reg['boost'] >> 16, erle, 0
+                    self.level, self.flat = erle, 0
                 if div:
                     self.peak, self.epc_run, self.div_run = -(1 << 15), 0, 0
+                    self.level, self.flat = -(1 << 15), 0
+            self.fine = int(self.settle >= 1 << track and self.flat >= ftime)
         return dict(dt=self.dt, epc=epc, div=div, erl=db(self.Px, self.Pds),
                     erle=db(self.Pds, self.Pes))
 
@@ -375,6 +386,7 @@ class Channel:
             self.pending = 0
         # Tail order: detector, tone, then the step with the flag from before
         boosted = self.dtd.boost > 0
+        fine = self.dtd.fine
         dr = self.dtd.record(x, d, y, e, mx, mode, self.far, missing, det)
         if dr['div']:
             self.pending = 1
@@ -383,11 +395,16 @@ class Channel:
         else:
             self.tone = Tone()
             tr = dict(end=0, answer_rise=0, reversal_rise=0, blocks=[], inputs=[])
-        mu_eff = max(mu & 0xFFFF, det['boost'] & 0xFFFF) if boosted else mu
+        if boosted:
+            mu_eff = max(mu & 0xFFFF, det['boost'] & 0xFFFF)
+        elif fine:
+            mu_eff = min(mu & 0xFFFF, det['fine'] & 0xFFFF)
+        else:
+            mu_eff = mu
         self.A, self.B, self.s = step(mu_eff, ka, delta, eps, self.lg, n1, q, self.E, e)
         state = (self.pending | (self.far << 1) | (self.missing << 2)
                  | (mode << 3) | (disabled << 5) | (dr['dt'] << 6)
-                 | (int(self.dtd.boost > 0) << 7))
+                 | (int(self.dtd.boost > 0) << 7) | (self.dtd.fine << 10))
         return dict(y=y, e=e, sout=sout, mode=mode, state=state,
                     power=self.E >> self.lg, l1=n1, l1reg=n1 >> 2, q=q,
                     energy=self.E, mx=mx, A=self.A, B=self.B, s=self.s,
@@ -610,7 +627,7 @@ def rot2_vectors(rng):
 
 
 DET_TRACE_REGS = dict(geigel=0x00034000, ncc=0x0332C000, detect=0x00040300,
-                      boost=0x0006C000, diverge=0x0004FF00)
+                      boost=0x0006C000, diverge=0x0004FF00, fine=0x04001800, rise=0x00000080)
 
 
 def det_trace(rng):

@@ -28,6 +28,7 @@ package mh_ref_det_pkg;
     bit dt;
     bit epc;
     bit diverge;
+    bit fine;
     shortint erl;
     shortint erle;
   } mh_ref_dtd_out_t;
@@ -207,7 +208,10 @@ package mh_ref_det_pkg;
     int unsigned epc_run;
     int unsigned div_run;
     int unsigned boost;
+    int level;
+    int unsigned flat;
     bit dt;
+    bit fine;
 
     function new();
       restart();
@@ -226,11 +230,18 @@ package mh_ref_det_pkg;
       epc_run = 0;
       div_run = 0;
       boost = 0;
+      level = PeakNone;
+      flat = 0;
       dt = 1'b0;
+      fine = 1'b0;
     endfunction
 
     function bit raised();
       return boost != 0;
+    endfunction
+
+    function bit fine_step();
+      return fine;
     endfunction
 
     function shortint erle();
@@ -244,7 +255,7 @@ package mh_ref_det_pkg;
     function void process(shortint x, shortint d, shortint y, shortint e, int unsigned max_abs,
                           int mode, bit far_active, bit missing, int unsigned geigel, int unsigned ncc,
                           int unsigned detect, int unsigned boost_reg, int unsigned diverge_reg,
-                          output mh_ref_dtd_out_t o);
+                          int unsigned fine_reg, int unsigned rise_reg, output mh_ref_dtd_out_t o);
       int unsigned theta;
       int unsigned hangover;
       int smooth;
@@ -252,9 +263,11 @@ package mh_ref_det_pkg;
       int drop;
       int unsigned hold;
       int limit;
+      int erle_now;
       int unsigned diverge_time;
+      int unsigned fine_time;
+      int rise;
       int unsigned magnitude;
-      int level;
       int trained_level;
       bit hit;
       bit trained;
@@ -273,6 +286,8 @@ package mh_ref_det_pkg;
         hold = detect >> 16;
         limit = int'(shortint'(diverge_reg[15:0]));
         diverge_time = diverge_reg >> 16;
+        fine_time = fine_reg >> 16;
+        rise = int'(rise_reg & 32'hFFFF);
 
         // Detector powers
         pd = mh_ref_det_leak(pd, 64'(longint'(d) * longint'(d)), smooth);
@@ -306,6 +321,8 @@ package mh_ref_det_pkg;
           settle = 0;
           epc_run = 0;
           div_run = 0;
+          level = PeakNone;
+          flat = 0;
         end
         if (dt) begin
           epc_run = 0;
@@ -317,31 +334,45 @@ package mh_ref_det_pkg;
           px = mh_ref_det_leak(px, 64'(longint'(x) * longint'(x)), track);
           pds = mh_ref_det_leak(pds, 64'(longint'(d) * longint'(d)), track);
           pes = mh_ref_det_leak(pes, 64'(longint'(e) * longint'(e)), track);
-          level = int'(erle());
+          erle_now = int'(erle());
 
-          // Count the peak only once the tracking powers have settled
+          // Count the peak only once the tracking powers have settled, and follow the rises
           settle = (settle < Count16Max) ? settle + 1 : Count16Max;
-          if (settle >= (32'd1 << track) && level > peak) peak = level;
-          if (peak - level > drop) epc_run = (epc_run < Count16Max) ? epc_run + 1 : Count16Max;
+          if (settle >= (32'd1 << track) && erle_now > peak) peak = erle_now;
+          if (erle_now - level > rise) begin
+            level = erle_now;
+            flat  = 0;
+          end else begin
+            flat = (flat < Count16Max) ? flat + 1 : Count16Max;
+          end
+          if (peak - erle_now > drop) epc_run = (epc_run < Count16Max) ? epc_run + 1 : Count16Max;
           else epc_run = 0;
-          if (level < limit) div_run = (div_run < Count16Max) ? div_run + 1 : Count16Max;
+          if (erle_now < limit) div_run = (div_run < Count16Max) ? div_run + 1 : Count16Max;
           else div_run = 0;
           o.epc = epc_run > 0 && epc_run >= hold;
           o.diverge = div_run > 0 && div_run >= diverge_time;
           if (o.epc) begin
             boost = boost_reg >> 16;
-            peak = level;
+            peak = erle_now;
             epc_run = 0;
+            level = erle_now;
+            flat = 0;
           end
           if (o.diverge) begin
             peak = PeakNone;
             epc_run = 0;
             div_run = 0;
+            level = PeakNone;
+            flat = 0;
           end
         end
+
+        // Fine step from the state after this record
+        fine = settle >= (32'd1 << track) && flat >= fine_time;
       end
 
       o.dt = dt;
+      o.fine = fine;
       o.erl = erl();
       o.erle = erle();
     endfunction

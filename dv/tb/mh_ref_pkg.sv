@@ -15,6 +15,7 @@ package mh_ref_pkg;
   localparam int ModeClear = 32'(`MH_MODE_CLEAR);
   localparam int ModeHold = 32'(`MH_MODE_HOLD);
   localparam int ModeHoldZero = 32'(`MH_MODE_HOLD_ZERO);
+  localparam int StateFine = 10;
 
   localparam longint CoefMax = (64'sd1 <<< (`MH_COEF_W - 1)) - 1;
   localparam longint CoefMin = -(64'sd1 <<< (`MH_COEF_W - 1));
@@ -40,6 +41,8 @@ package mh_ref_pkg;
     int unsigned epc_detect;
     int unsigned epc_boost;
     int unsigned diverge;
+    int unsigned fine_step;
+    int unsigned fine_rise;
     int unsigned nlp_gate;
     int unsigned nlp_ramp;
     int unsigned nlp_background;
@@ -80,6 +83,8 @@ package mh_ref_pkg;
     bit dt;
     bit raised;
     bit raised_step;
+    bit fine;
+    bit fine_step;
     int unsigned mu_eff;
     shortint erl;
     shortint erle;
@@ -108,6 +113,8 @@ package mh_ref_pkg;
     cfg.epc_detect = 32'h0190_0600;
     cfg.epc_boost = 32'h0640_8000;
     cfg.diverge = 32'h0320_FA00;
+    cfg.fine_step = 32'h0400_1800;
+    cfg.fine_rise = 32'h0000_0080;
     cfg.nlp_gate = 32'h0400_1200;
     cfg.nlp_ramp = 32'h0800_0200;
     cfg.nlp_background = 32'h0040_0008;
@@ -385,6 +392,7 @@ package mh_ref_pkg;
       bit disabled;
       bit frozen;
       bit raised_step;
+      bit fine_step;
       mh_ref_cfg_t step_cfg;
       mh_ref_dtd_out_t detector;
       mh_ref_tone_out_t tone_result;
@@ -455,10 +463,12 @@ package mh_ref_pkg;
       adapt_flag = far_active_flag && !missing;
       if (mode == ModeClear) clear_pending_flag = 1'b0;
 
-      // Run the double-talk detector, keeping the step flag it had before
+      // Run the double-talk detector, keeping the step flags it had before
       raised_step = dtd.raised();
+      fine_step = dtd.fine_step();
       dtd.process(x, d, y, e, max_abs, mode, far_active_flag, missing, cfg.dtd_geigel, cfg.dtd_ncc,
-                  cfg.epc_detect, cfg.epc_boost, cfg.diverge, detector);
+                  cfg.epc_detect, cfg.epc_boost, cfg.diverge, cfg.fine_step, cfg.fine_rise,
+                  detector);
       if (detector.diverge) clear_pending_flag = 1'b1;
 
       // Run the tone disabler
@@ -468,8 +478,10 @@ package mh_ref_pkg;
 
       // Compute the scalars for the next pass with mu_eff
       step_cfg = cfg;
-      if (raised_step && (cfg.epc_boost & 32'hFFFF) > (cfg.mu & 32'hFFFF)) begin
-        step_cfg.mu = cfg.epc_boost & 32'hFFFF;
+      if (raised_step) begin
+        if ((cfg.epc_boost & 32'hFFFF) > (cfg.mu & 32'hFFFF)) step_cfg.mu = cfg.epc_boost & 32'hFFFF;
+      end else if (fine_step) begin
+        if ((cfg.fine_step & 32'hFFFF) < (cfg.mu & 32'hFFFF)) step_cfg.mu = cfg.fine_step & 32'hFFFF;
       end
       mh_ref_step(step_cfg, log_taps, l1, weighted, energy, int'(e), step_a, step_b, step_shift);
 
@@ -520,12 +532,15 @@ package mh_ref_pkg;
       r.state[`MH_STATE_EPC] = dtd.raised();
       r.state[`MH_STATE_NLP_GATE] = nlp_out.gate;
       r.state[`MH_STATE_CNG_FIT] = nlp_out.fit;
+      r.state[StateFine] = dtd.fine_step();
       r.step_a = step_a;
       r.step_b = step_b;
       r.step_shift = step_shift;
       r.dt = detector.dt;
       r.raised = dtd.raised();
       r.raised_step = raised_step;
+      r.fine = dtd.fine_step();
+      r.fine_step = fine_step;
       r.mu_eff = step_cfg.mu & 32'hFFFF;
       r.erl = detector.erl;
       r.erle = detector.erle;

@@ -2775,6 +2775,238 @@ module mh_ref_selftest;
     $display("tone trace: %0d disabled passes, %0d failed", disabled, failed - failed_before);
   endtask
 
+  // Detector settings of the fine-step cases: never a Geigel hit, tracking powers of one
+  // sample, so ERLE is dB(d^2, e^2) of the record itself, and TIME of three samples
+  localparam int unsigned FineGeigel = 32'h0000_FFFF;
+  localparam int unsigned FineNcc = 32'hFF00_C000;
+  localparam int unsigned FineNccSettle4 = 32'hFF20_C000;
+  localparam int unsigned FineNoEpc = 32'hFFFF_FFFF;
+  localparam int unsigned FineEpc = 32'h0002_0400;
+  localparam int unsigned FineBoost = 32'h0006_C000;
+  localparam int unsigned FineNoDiverge = 32'hFFFF_8000;
+  localparam int unsigned FineDiverge = 32'h0002_0100;
+  localparam int unsigned FineStep3 = 32'h0003_1000;
+  localparam int unsigned FineRise1dB = 32'h0000_0100;
+  localparam shortint FineD = 16'sd4096;
+
+  // ERLE of e against d = 4096 in dB Q8.8: 0, 6.02, 12.04 and 18.06 dB
+  localparam int Erle4096 = 0;
+  localparam int Erle2048 = 1541;
+  localparam int Erle1024 = 3083;
+  localparam int Erle512 = 4624;
+
+  // One detector record of the fine-step cases, then the fine flag, level and flat
+  function automatic void fine_record(mh_ref_dtd det, string label, shortint e, bit far_active,
+                                      int mode, bit missing, int unsigned ncc,
+                                      int unsigned detect, int unsigned diverge,
+                                      int unsigned fine_reg, int unsigned rise_reg,
+                                      bit fine, int level, int flat);
+    mh_ref_dtd_out_t o;
+    det.process(16'sd8000, FineD, shortint'(FineD - e), e, 32767, mode, far_active, missing,
+                FineGeigel, ncc, detect, FineBoost, diverge, fine_reg, rise_reg, o);
+    check({label, " dt"}, o.dt, 0);
+    check({label, " fine flag"}, o.fine, fine);
+    check({label, " level"}, det.level, level);
+    check({label, " flat"}, det.flat, flat);
+  endfunction
+
+  // The fine rule of the detector, worked by hand
+  task automatic test_fine_rule();
+    mh_ref_dtd det;
+    int failed_before;
+    failed_before = failed;
+    $display("fine rule: rise, flat run, missing and idle records, restarts, RISE limits");
+
+    // Check the hand-worked ERLE values
+    check("dB(4096^2, 2048^2)", mh_ref_det_db(64'd16777216, 64'd4194304), Erle2048);
+    check("dB(4096^2, 1024^2)", mh_ref_det_db(64'd16777216, 64'd1048576), Erle1024);
+    check("dB(4096^2, 512^2)", mh_ref_det_db(64'd16777216, 64'd262144), Erle512);
+
+    // Rise from -2^15, flat run to TIME, a fall that keeps the flag, a rise that ends it
+    det = new();
+    fine_record(det, "first tracking sample", 16'sd4096, 1, ModeAdapt, 0, FineNcc, FineNoEpc,
+                FineNoDiverge, FineStep3, FineRise1dB, 0, Erle4096, 0);
+    fine_record(det, "no change", 16'sd4096, 1, ModeAdapt, 0, FineNcc, FineNoEpc, FineNoDiverge,
+                FineStep3, FineRise1dB, 0, Erle4096, 1);
+    fine_record(det, "rise of 6 dB", 16'sd2048, 1, ModeAdapt, 0, FineNcc, FineNoEpc,
+                FineNoDiverge, FineStep3, FineRise1dB, 0, Erle2048, 0);
+    fine_record(det, "flat 1", 16'sd2048, 1, ModeAdapt, 0, FineNcc, FineNoEpc, FineNoDiverge,
+                FineStep3, FineRise1dB, 0, Erle2048, 1);
+    fine_record(det, "flat 2", 16'sd2048, 1, ModeAdapt, 0, FineNcc, FineNoEpc, FineNoDiverge,
+                FineStep3, FineRise1dB, 0, Erle2048, 2);
+    fine_record(det, "flat 3 reaches TIME", 16'sd2048, 1, ModeAdapt, 0, FineNcc, FineNoEpc,
+                FineNoDiverge, FineStep3, FineRise1dB, 1, Erle2048, 3);
+    fine_record(det, "ERLE falls by 6 dB", 16'sd4096, 1, ModeAdapt, 0, FineNcc, FineNoEpc,
+                FineNoDiverge, FineStep3, FineRise1dB, 1, Erle2048, 4);
+    fine_record(det, "far end inactive", 16'sd512, 0, ModeHold, 0, FineNcc, FineNoEpc,
+                FineNoDiverge, FineStep3, FineRise1dB, 1, Erle2048, 4);
+    fine_record(det, "held pass", 16'sd512, 1, ModeHold, 0, FineNcc, FineNoEpc, FineNoDiverge,
+                FineStep3, FineRise1dB, 1, Erle2048, 4);
+    fine_record(det, "rise of 6 dB ends the run", 16'sd1024, 1, ModeAdapt, 0, FineNcc, FineNoEpc,
+                FineNoDiverge, FineStep3, FineRise1dB, 0, Erle1024, 0);
+
+    // A rise of exactly RISE is flat
+    fine_record(det, "rise equal to RISE", 16'sd512, 1, ModeAdapt, 0, FineNcc, FineNoEpc,
+                FineNoDiverge, FineStep3, 32'(Erle512 - Erle1024), 0, Erle1024, 1);
+    fine_record(det, "rise one above RISE", 16'sd512, 1, ModeAdapt, 0, FineNcc, FineNoEpc,
+                FineNoDiverge, FineStep3, 32'(Erle512 - Erle1024 - 1), 0, Erle512, 0);
+
+    // Missing records change nothing, even under a new TIME; the next record applies it
+    fine_record(det, "flat 1 before TIME 1", 16'sd512, 1, ModeAdapt, 0, FineNcc, FineNoEpc,
+                FineNoDiverge, FineStep3, FineRise1dB, 0, Erle512, 1);
+    fine_record(det, "missing under TIME 1", 16'sd512, 1, ModeAdapt, 1, FineNcc, FineNoEpc,
+                FineNoDiverge, 32'h0001_1000, FineRise1dB, 0, Erle512, 1);
+    fine_record(det, "idle record under TIME 1", 16'sd512, 0, ModeHold, 0, FineNcc, FineNoEpc,
+                FineNoDiverge, 32'h0001_1000, FineRise1dB, 1, Erle512, 1);
+    fine_record(det, "idle record under TIME 2", 16'sd512, 0, ModeHold, 0, FineNcc, FineNoEpc,
+                FineNoDiverge, 32'h0002_1000, FineRise1dB, 0, Erle512, 1);
+
+    // Restart by a clearing pass, then count again from -2^15
+    fine_record(det, "flat 2", 16'sd512, 1, ModeAdapt, 0, FineNcc, FineNoEpc, FineNoDiverge,
+                FineStep3, FineRise1dB, 0, Erle512, 2);
+    fine_record(det, "flat 3", 16'sd512, 1, ModeAdapt, 0, FineNcc, FineNoEpc, FineNoDiverge,
+                FineStep3, FineRise1dB, 1, Erle512, 3);
+    fine_record(det, "clearing pass", 16'sd512, 1, ModeClear, 0, FineNcc, FineNoEpc,
+                FineNoDiverge, FineStep3, FineRise1dB, 0, PeakNone, 0);
+    check("clearing pass settle", det.settle, 0);
+    fine_record(det, "first sample after the clear", 16'sd4096, 1, ModeAdapt, 0, FineNcc,
+                FineNoEpc, FineNoDiverge, FineStep3, FineRise1dB, 0, Erle4096, 0);
+    for (int n = 1; n <= 3; n++) begin
+      fine_record(det, $sformatf("flat %0d after the clear", n), 16'sd4096, 1, ModeAdapt, 0,
+                  FineNcc, FineNoEpc, FineNoDiverge, FineStep3, FineRise1dB, n == 3, Erle4096, n);
+    end
+
+    // Restart by divergence below 1 dB for two tracking samples
+    fine_record(det, "rise to 12 dB", 16'sd1024, 1, ModeAdapt, 0, FineNcc, FineNoEpc,
+                FineDiverge, FineStep3, FineRise1dB, 0, Erle1024, 0);
+    for (int n = 1; n <= 3; n++) begin
+      fine_record(det, $sformatf("flat %0d at 12 dB", n), 16'sd1024, 1, ModeAdapt, 0, FineNcc,
+                  FineNoEpc, FineDiverge, FineStep3, FineRise1dB, n == 3, Erle1024, n);
+    end
+    fine_record(det, "first sample below LIMIT", 16'sd4096, 1, ModeAdapt, 0, FineNcc, FineNoEpc,
+                FineDiverge, FineStep3, FineRise1dB, 1, Erle1024, 4);
+    fine_record(det, "divergence", 16'sd4096, 1, ModeAdapt, 0, FineNcc, FineNoEpc, FineDiverge,
+                FineStep3, FineRise1dB, 0, PeakNone, 0);
+    check("divergence peak", det.peak, PeakNone);
+    fine_record(det, "first sample after the divergence", 16'sd2048, 1, ModeAdapt, 0, FineNcc,
+                FineNoEpc, FineNoDiverge, FineStep3, FineRise1dB, 0, Erle2048, 0);
+
+    // Restart by an echo-path change: ERLE 4 dB under its peak for two samples
+    fine_record(det, "rise to 12 dB", 16'sd1024, 1, ModeAdapt, 0, FineNcc, FineEpc,
+                FineNoDiverge, FineStep3, FineRise1dB, 0, Erle1024, 0);
+    for (int n = 1; n <= 3; n++) begin
+      fine_record(det, $sformatf("flat %0d before the change", n), 16'sd1024, 1, ModeAdapt, 0,
+                  FineNcc, FineEpc, FineNoDiverge, FineStep3, FineRise1dB, n == 3, Erle1024, n);
+    end
+    fine_record(det, "first sample after the change", 16'sd4096, 1, ModeAdapt, 0, FineNcc,
+                FineEpc, FineNoDiverge, FineStep3, FineRise1dB, 1, Erle1024, 4);
+    check_true("no raised step before the declaration", !det.raised());
+    fine_record(det, "echo-path change declared", 16'sd4096, 1, ModeAdapt, 0, FineNcc, FineEpc,
+                FineNoDiverge, FineStep3, FineRise1dB, 0, Erle4096, 0);
+    check_true("raised step after the declaration", det.raised());
+    for (int n = 1; n <= 3; n++) begin
+      fine_record(det, $sformatf("flat %0d after the change", n), 16'sd4096, 1, ModeAdapt, 0,
+                  FineNcc, FineEpc, FineNoDiverge, FineStep3, FineRise1dB, n == 3, Erle4096, n);
+    end
+    check_true("raised step and fine flag together", det.raised() && det.fine_step());
+
+    // RISE is unsigned and the difference exact, so 0xFFFF never counts a rise from -2^15
+    det = new();
+    for (int n = 1; n <= 4; n++) begin
+      fine_record(det, $sformatf("RISE 0xFFFF sample %0d", n), 16'sd256, 1, ModeAdapt, 0, FineNcc,
+                  FineNoEpc, FineNoDiverge, FineStep3, 32'h0000_FFFF, n >= 3, PeakNone, n);
+    end
+
+    // TIME 0 waits only for 2^TRACK tracking samples, and the leaky powers keep their ratio
+    det = new();
+    for (int n = 1; n <= 5; n++) begin
+      fine_record(det, $sformatf("TIME 0, TRACK 2, sample %0d", n), 16'sd2048, 1, ModeAdapt, 0,
+                  FineNccSettle4, FineNoEpc, FineNoDiverge, 32'h0000_1000, FineRise1dB, n >= 4,
+                  Erle2048, n - 1);
+    end
+    $display("fine rule: %0d failed", failed - failed_before);
+  endtask
+
+  // One sample of the fine-step channel, with mu_eff, its scalars and CH_STATE.FINE
+  task automatic fine_sample(mh_ref_channel channel, mh_ref_cfg_t cfg, string label, int x,
+                             int unsigned mu_eff, bit fine);
+    mh_ref_cfg_t step_cfg;
+    mh_ref_result_t r;
+    int step_a;
+    int step_b;
+    int step_shift;
+    channel.process(shortint'(x), shortint'(x / 2 + uniform(-400, 400)), 1'b0, 1'b0, 1'b0, cfg, r);
+    step_cfg = cfg;
+    step_cfg.mu = mu_eff;
+    mh_ref_step(step_cfg, channel.log_taps, r.l1, r.weighted, r.energy, int'(r.e), step_a, step_b,
+                step_shift);
+    check({label, " mu_eff"}, r.mu_eff, mu_eff);
+    check({label, " CH_STATE.FINE"}, r.state[StateFine], fine);
+    check({label, " A"}, r.step_a, step_a);
+    check({label, " B"}, r.step_b, step_b);
+    check({label, " s"}, r.step_shift, step_shift);
+    check_true({label, " e is not zero"}, r.e != 0);
+  endtask
+
+  // mu_eff on a four-tap channel whose flat run starts with its first tracking sample
+  task automatic test_fine_step();
+    mh_ref_channel channel;
+    mh_ref_cfg_t cfg;
+    int failed_before;
+    failed_before = failed;
+    $display("fine step: mu_eff and CH_STATE.FINE on a four-tap channel");
+    cfg = mh_ref_default_cfg();
+    cfg.dtd_geigel = FineGeigel;
+    cfg.dtd_ncc = FineNcc;
+    cfg.epc_detect = FineNoEpc;
+    cfg.diverge = FineNoDiverge;
+    cfg.fine_step = FineStep3;
+    cfg.fine_rise = 32'h0000_FFFF;
+    channel = new(TraceTaps);
+
+    // HOLD_ZERO, CLEAR, then three tracking samples reach TIME
+    fine_sample(channel, cfg, "held first pass", 8000, 32'h4000, 0);
+    fine_sample(channel, cfg, "clearing pass", -8000, 32'h4000, 0);
+    fine_sample(channel, cfg, "tracking sample 1", 8000, 32'h4000, 0);
+    fine_sample(channel, cfg, "tracking sample 2", -8000, 32'h4000, 0);
+    fine_sample(channel, cfg, "tracking sample 3", 8000, 32'h4000, 1);
+    fine_sample(channel, cfg, "first fine scalars", -8000, 32'h1000, 1);
+    fine_sample(channel, cfg, "second fine scalars", 8000, 32'h1000, 1);
+
+    // MU_FINE above MU leaves MU
+    cfg.fine_step = 32'h0003_8000;
+    fine_sample(channel, cfg, "MU_FINE above MU", -8000, 32'h4000, 1);
+    cfg.fine_step = 32'h0003_4000;
+    fine_sample(channel, cfg, "MU_FINE equal to MU", 8000, 32'h4000, 1);
+    cfg.fine_step = FineStep3;
+    fine_sample(channel, cfg, "MU_FINE back below MU", -8000, 32'h1000, 1);
+
+    // Start a raised step of three records in the detector, which wins over the fine flag
+    cfg.epc_boost = 32'h0006_C000;
+    channel.dtd.boost = 3;
+    fine_sample(channel, cfg, "raised and fine 1", 8000, 32'hC000, 1);
+    fine_sample(channel, cfg, "raised and fine 2", -8000, 32'hC000, 1);
+    fine_sample(channel, cfg, "raised and fine 3", 8000, 32'hC000, 1);
+    fine_sample(channel, cfg, "fine after the raised step", -8000, 32'h1000, 1);
+    cfg.epc_boost = 32'h0006_0800;
+    channel.dtd.boost = 1;
+    fine_sample(channel, cfg, "raised with MU_EPC below MU", 8000, 32'h4000, 1);
+    fine_sample(channel, cfg, "fine again", -8000, 32'h1000, 1);
+
+    // A clearing pass still computes its scalars with the fine flag it found
+    channel.request_clear();
+    fine_sample(channel, cfg, "clearing pass with the fine flag set", 8000, 32'h1000, 0);
+    fine_sample(channel, cfg, "first pass after the clear", -8000, 32'h4000, 0);
+    fine_sample(channel, cfg, "second pass after the clear", 8000, 32'h4000, 0);
+    fine_sample(channel, cfg, "third pass after the clear", -8000, 32'h4000, 1);
+    fine_sample(channel, cfg, "fine again after the clear", 8000, 32'h1000, 1);
+
+    // A restart drops the flag at once
+    channel.restart(1'b0);
+    fine_sample(channel, cfg, "first pass after a restart", 8000, 32'h4000, 0);
+    $display("fine step: %0d failed", failed - failed_before);
+  endtask
+
   initial begin
     mh_ref_channel narrowband;
     mh_ref_channel wideband;
@@ -2803,6 +3035,8 @@ module mh_ref_selftest;
     test_detector_arithmetic();
     test_goertzel();
     test_detector_trace();
+    test_fine_rule();
+    test_fine_step();
     test_tone_trace();
 
     $display("%0d passed, %0d failed", passed, failed);

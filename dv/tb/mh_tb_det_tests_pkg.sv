@@ -29,6 +29,8 @@ package mh_tb_det_tests_pkg;
     bit dt;
     bit raised_step;
     bit raised;
+    bit fine;
+    bit fine_step;
     bit far_active;
     bit disabled;
     bit clear_pending;
@@ -62,6 +64,8 @@ package mh_tb_det_tests_pkg;
       sample.dt = result.dt;
       sample.raised_step = result.raised_step;
       sample.raised = result.raised;
+      sample.fine = result.fine;
+      sample.fine_step = result.fine_step;
       sample.far_active = result.far_active;
       sample.disabled = result.disabled;
       sample.clear_pending = result.clear_pending;
@@ -1139,6 +1143,219 @@ package mh_tb_det_tests_pkg;
     endtask
   endclass
 
+  // Fine step on converged channels: CH_STATE.FINE read every frame, the step it selects,
+  // and its restart by a clear, by MU_FINE above MU and by an echo-path change
+  class mh_tb_test_dtd_fine extends mh_tb_det_test;
+    localparam bit [31:0] ResetMu = 32'h0000_4000;
+    localparam bit [31:0] ResetMuEpc = 32'h0000_8000;
+    localparam bit [31:0] ResetFineStep = 32'h0400_1800;
+    localparam bit [31:0] FineAboveMu = 32'h0400_8000;
+    localparam int Cleared = 0;
+    localparam int Jumped = 1;
+    int limit;
+
+    function new();
+      super.new("dtd_fine");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      limit = plusarg_int("LIMIT", 4000);
+      frames = 5 * limit + 600;
+      half_period();
+      set_watchdog(frames);
+    endfunction
+
+    // Read CH_STATE of both channels at the end of every frame until FINE reads `want` on
+    // every channel of `which`, or the limit, and return the frames waited
+    task wait_fine(bit [31:0] which, bit want, string label, output int waited);
+      bit [31:0] state;
+      bit done;
+      waited = 0;
+      done = 1'b0;
+      while (!done && waited < limit) begin
+        wait_frames(1);
+        waited++;
+        frame_end(2);
+        done = 1'b1;
+        for (int c = 0; c < 2; c++) begin
+          read(channel_reg(c, `MH_REG_CH_STATE), state);
+          if (which[c] && state[StateFine] != want) done = 1'b0;
+        end
+        if (waited % ProgressFrames == 0) note($sformatf("%s, %0d ms", label, waited / 8));
+      end
+      check(done, $sformatf("%s: CH_STATE.FINE did not read %0d within %0d frames", label, want,
+                            limit));
+    endtask
+
+    // Step of sample n from the flags after sample n-1, against the model's mu_eff
+    function int check_steps(int channel, int first, int last, bit [31:0] fine_step,
+                             string label);
+      int unsigned mu_fine;
+      int unsigned expected;
+      int fine_count;
+      int wrong;
+      mu_fine = fine_step & 32'hFFFF;
+      fine_count = 0;
+      wrong = 0;
+      for (int n = (first < 1) ? 1 : first; n < last && n < watch.count(channel); n++) begin
+        if (watch.samples[channel][n-1].raised) expected = (ResetMuEpc > ResetMu) ? ResetMuEpc : ResetMu;
+        else if (watch.samples[channel][n-1].fine) expected = (mu_fine < ResetMu) ? mu_fine : ResetMu;
+        else expected = ResetMu;
+        if (watch.samples[channel][n].mu_eff != expected) wrong++;
+        if (watch.samples[channel][n].mu_eff == mu_fine && mu_fine != ResetMu) fine_count++;
+      end
+      check(wrong == 0, $sformatf("%s: channel %0d has %0d samples whose step does not follow the flags",
+                                  label, channel, wrong));
+      return fine_count;
+    endfunction
+
+    // First sample from first on whose fine flag is `want`, or -1
+    function int first_fine(int channel, int first, bit want);
+      for (int n = first; n < watch.count(channel); n++) begin
+        if (watch.samples[channel][n].fine == want) return n;
+      end
+      return -1;
+    endfunction
+
+    virtual task run();
+      mh_plant_channel plant;
+      bit [31:0] state;
+      int waited;
+      int mark[2];
+      int on_sample[2];
+      int clear_sample;
+      int jump_sample;
+      int epc_sample;
+      int fine_count;
+      int window;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+      enable = 32'h03;
+      wideband = 32'h02;
+      plant_channel(0, FarWhite, 10.0, 1.0, -100.0);
+      plant_channel(1, FarWhite, 12.0, 2.0, -100.0);
+      start(0);
+
+      // Converge at the reset settings until FINE reads one on both channels
+      wait_fine(32'h03, 1'b1, "converging at MU", waited);
+      note($sformatf("CH_STATE.FINE read one on both channels %0d ms after enable", waited / 8));
+      for (int c = 0; c < 2; c++) begin
+        on_sample[c] = first_fine(c, 0, 1'b1);
+        if (on_sample[c] < 0 || on_sample[c] + 1 >= watch.count(c)) begin
+          fail($sformatf("channel %0d: the model never set the fine flag", c));
+          return;
+        end
+        window = on_sample[c] / (wideband[c] ? 160 : 80);
+        fine_count = check_steps(c, 0, watch.count(c), ResetFineStep, "reset settings");
+        note($sformatf(
+             "channel %0d (%s): fine flag from sample %0d (%.1f ms), ERLE %.1f dB in that 10 ms window, detector ERLE %.1f dB, step 0x%04h then 0x%04h, %0d samples at the fine step",
+             c, wideband[c] ? "wideband" : "narrowband", on_sample[c], ms_of(c, on_sample[c]),
+             (window < watch.windows(c)) ? watch.erle_db[c][window] : -99.0,
+             real'(watch.samples[c][on_sample[c]].erle) / 256.0,
+             watch.samples[c][on_sample[c]].mu_eff, watch.samples[c][on_sample[c]+1].mu_eff,
+             fine_count));
+        check(fine_count > 0, $sformatf("channel %0d never used the fine step", c));
+      end
+      check_quiet("fine step on");
+
+      // Clear channel 0, which restarts the rule, and wait for the flag to return
+      clear_sample = watch.count(Cleared);
+      write(`MH_REG_CH_CLEAR, 32'(1 << Cleared));
+      wait_frames(2);
+      frame_end(1);
+      read(channel_reg(Cleared, `MH_REG_CH_STATE), state);
+      check(!state[StateFine], $sformatf("channel %0d: CH_STATE %s after the clear, FINE still set",
+                                        Cleared, mh_tb_hex(state)));
+      for (int n = clear_sample; n < watch.count(Cleared); n++) begin
+        if (watch.samples[Cleared][n].mode == ModeClear) begin
+          clear_sample = n;
+          break;
+        end
+      end
+      check(watch.samples[Cleared][clear_sample].mode == ModeClear && !watch.samples[Cleared][clear_sample].fine,
+            $sformatf("channel %0d: no clearing pass that dropped the fine flag", Cleared));
+      wait_fine(32'(1 << Cleared), 1'b1, "reconverging after the clear", waited);
+      on_sample[Cleared] = first_fine(Cleared, clear_sample, 1'b1);
+      note($sformatf(
+           "channel %0d: FINE read one again %0d ms after the clear, flag set %.1f ms after the clearing pass",
+           Cleared, waited / 8, ms_of(Cleared, on_sample[Cleared] - clear_sample)));
+      check(on_sample[Cleared] - clear_sample > 1024, $sformatf(
+            "channel %0d: fine flag %0d samples after the clearing pass, within TIME of its first rise",
+            Cleared, on_sample[Cleared] - clear_sample));
+      void'(check_steps(Cleared, clear_sample, watch.count(Cleared), ResetFineStep, "after the clear"));
+
+      // MU_FINE above MU keeps the flag but not the lower step
+      for (int c = 0; c < 2; c++) mark[c] = watch.count(c);
+      write_check(RegFineStep, FineAboveMu);
+      wait_frames(2);
+      for (int c = 0; c < 2; c++) begin
+        void'(check_steps(c, 1, mark[c], ResetFineStep, "before MU_FINE above MU"));
+        mark[c] = watch.count(c);
+      end
+      run_frames(200, "MU_FINE above MU");
+      frame_end(2);
+      for (int c = 0; c < 2; c++) begin
+        read(channel_reg(c, `MH_REG_CH_STATE), state);
+        fine_count = 0;
+        for (int n = mark[c]; n < watch.count(c); n++) fine_count += watch.samples[c][n].fine;
+        check(check_steps(c, mark[c], watch.count(c), FineAboveMu, "MU_FINE above MU") == 0,
+              $sformatf("channel %0d: a step other than MU with MU_FINE above MU", c));
+        check(fine_count > 0, $sformatf("channel %0d: fine flag never set with MU_FINE above MU", c));
+        note($sformatf("channel %0d with MU_FINE above MU: CH_STATE %s, %0d of %0d samples with the fine flag, all at MU",
+                       c, mh_tb_hex(state), fine_count, watch.count(c) - mark[c]));
+      end
+      write_check(RegFineStep, ResetFineStep);
+      wait_fine(32'h03, 1'b1, "fine step back", waited);
+      wait_frames(2);
+
+      // Jump the echo path of channel 1, whose EPC restarts the flag behind the raised step
+      for (int c = 0; c < 2; c++) mark[c] = watch.count(c);
+      plant = plant_of(Jumped);
+      if (plant == null) return;
+      plant.jump_path(32'(seed) * 7 + 41);
+      jump_sample = watch.count(Jumped);
+      epc_sample = -1;
+      waited = 0;
+      while (epc_sample < 0 && waited < limit) begin
+        wait_frames(1);
+        waited++;
+        for (int n = jump_sample; epc_sample < 0 && n < watch.count(Jumped); n++) begin
+          if (watch.samples[Jumped][n].epc) epc_sample = n;
+        end
+      end
+      if (epc_sample < 0) begin
+        fail($sformatf("channel %0d: no echo-path change declared after the jump", Jumped));
+        return;
+      end
+      frame_end(1);
+      read(channel_reg(Jumped, `MH_REG_CH_STATE), state);
+      note($sformatf("channel %0d: EPC %.1f ms after the jump, CH_STATE %s", Jumped,
+                     ms_of(Jumped, epc_sample - jump_sample), mh_tb_hex(state)));
+      check(!watch.samples[Jumped][epc_sample].fine && watch.samples[Jumped][epc_sample].raised,
+            $sformatf("channel %0d: the echo-path change left the fine flag or raised no step", Jumped));
+      check(watch.samples[Jumped][epc_sample+1].mu_eff == ResetMuEpc, $sformatf(
+            "channel %0d: step 0x%04h after the echo-path change", Jumped,
+            watch.samples[Jumped][epc_sample+1].mu_eff));
+      wait_fine(32'(1 << Jumped), 1'b1, "reconverging after the jump", waited);
+      on_sample[Jumped] = first_fine(Jumped, epc_sample, 1'b1);
+      note($sformatf("channel %0d: fine flag %.1f ms after the echo-path change", Jumped,
+                     ms_of(Jumped, on_sample[Jumped] - epc_sample)));
+      check(on_sample[Jumped] - epc_sample >= 1024, $sformatf(
+            "channel %0d: fine flag %0d samples after the echo-path change, sooner than TIME",
+            Jumped, on_sample[Jumped] - epc_sample));
+      for (int c = 0; c < 2; c++) begin
+        void'(check_steps(c, mark[c], watch.count(c), ResetFineStep, "after the jump"));
+      end
+      check_quiet("end");
+      for (int c = 0; c < 2; c++) begin
+        note($sformatf("channel %0d: ERLE %.1f dB over the last 100 ms", c, last_erle(c, 10)));
+        check(last_erle(c, 10) >= Reconverged, $sformatf("channel %0d did not stay converged", c));
+      end
+    endtask
+  endclass
+
   // One tone scenario of a channel
   typedef struct {
     int path;
@@ -1585,6 +1802,11 @@ package mh_tb_det_tests_pkg;
       end
       "dtd_clipped_silent_far": begin
         mh_tb_test_dtd_clipped_silent_far test;
+        test = new();
+        return test;
+      end
+      "dtd_fine": begin
+        mh_tb_test_dtd_fine test;
         test = new();
         return test;
       end

@@ -22,6 +22,10 @@ package mh_tb_pkg;
   localparam int Sout = 0;
   localparam int Rout = 1;
 
+  // Fine-step registers
+  localparam bit [11:0] RegFineStep = 12'h094;
+  localparam bit [11:0] RegFineRise = 12'h098;
+
   typedef enum int {
     ApbIdle,
     ApbSetup,
@@ -92,6 +96,7 @@ package mh_tb_pkg;
     shortint   x;
     shortint   d;
     bit        missing;
+    int        mu_eff;
   } mh_tb_entry_t;
 
   typedef enum int {
@@ -474,6 +479,8 @@ package mh_tb_pkg;
       define_sh(`MH_REG_EPC_DETECT, 32'hFFFF_FFFF, 32'h0190_0600);
       define_sh(`MH_REG_EPC_BOOST, 32'hFFFF_FFFF, 32'h0640_8000);
       define_sh(`MH_REG_DIVERGE, 32'hFFFF_FFFF, 32'h0320_FA00);
+      define_sh(RegFineStep, 32'hFFFF_FFFF, 32'h0400_1800);
+      define_sh(RegFineRise, 32'h0000_FFFF, 32'h0000_0080);
       define_sh(`MH_REG_NLP_GATE, 32'hFFFF_FFFF, 32'h0400_1200);
       define_sh(`MH_REG_NLP_RAMP, 32'hFFFF_FFFF, 32'h0800_0200);
       define_sh(`MH_REG_NLP_BACKGROUND, 32'hFFFF_00FF, 32'h0040_0008);
@@ -885,6 +892,8 @@ package mh_tb_pkg;
       cfg.epc_detect = active[`MH_REG_EPC_DETECT];
       cfg.epc_boost = active[`MH_REG_EPC_BOOST];
       cfg.diverge = active[`MH_REG_DIVERGE];
+      cfg.fine_step = active[RegFineStep];
+      cfg.fine_rise = active[RegFineRise];
       cfg.nlp_gate = active[`MH_REG_NLP_GATE];
       cfg.nlp_ramp = active[`MH_REG_NLP_RAMP];
       cfg.nlp_background = active[`MH_REG_NLP_BACKGROUND];
@@ -1140,9 +1149,19 @@ package mh_tb_pkg;
               result.mode,
               x,
               d,
-              missing
+              missing,
+              int'(result.mu_eff)
           };
-          write_half[Rout][entry] = '{1'b1, 16'(x), 6'(entry), result.mode, x, d, missing};
+          write_half[Rout][entry] = '{
+              1'b1,
+              16'(x),
+              6'(entry),
+              result.mode,
+              x,
+              d,
+              missing,
+              int'(result.mu_eff)
+          };
           live[c] = result;
           live_valid[c] = 1'b1;
           samples_processed++;

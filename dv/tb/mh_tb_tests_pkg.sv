@@ -426,7 +426,7 @@ package mh_tb_tests_pkg;
           addr = `MH_REG_FAR_FLOOR;
           data = data >> rng.range(12, 31);
         end
-        11: addr = `MH_REG_DTD_GEIGEL + 12'(4 * rng.below(5));
+        11: addr = `MH_REG_DTD_GEIGEL + 12'(4 * rng.below(7));
         12: addr = `MH_REG_NLP_GATE + 12'(4 * rng.below(4));
         13: addr = `MH_REG_TONE_COEF + 12'(4 * rng.below(7));
         14: addr = `MH_REG_IRQ_ENABLE;
@@ -2987,8 +2987,8 @@ package mh_tb_tests_pkg;
       sin_power[channel] += real'(sample.sin) * real'(sample.sin);
       error_power[channel] += error * error;
       if (fd[channel] != 0) begin
-        $fdisplay(fd[channel], "%0d %0d %0d %.6f %.6f %0d %0d", index[channel], sample.rin,
-                  sample.sin, sample.echo, sample.noise, shortint'(data), entry.mode);
+        $fdisplay(fd[channel], "%0d %0d %0d %.6f %.6f %0d %0d %0d", index[channel], sample.rin,
+                  sample.sin, sample.echo, sample.noise, shortint'(data), entry.mode, entry.mu_eff);
       end
       index[channel]++;
       in_window[channel]++;
