@@ -250,15 +250,18 @@ Tests
        pass, ``DIVERGE_COUNT`` and ``IRQ_STATUS.DIVERGE``, reconvergence
    * - ``dtd_fine``
      - mid
-     - Narrowband and wideband channels converging at the reset settings:
-       ``CH_STATE.FINE`` read at the end of every frame until it reads one,
+     - Narrowband and wideband channels converging at the reset settings,
+       with near-end noise 30 dB below the far end so that the detector ERLE
+       levels off near 20 dB: ``CH_STATE.FINE`` read at the end of every
+       frame until it reads one on both,
        and every sample's ``mu_eff`` follows the raised-step and fine flags
        of the sample before (MU, ``min(MU, MU_FINE)`` or
-       ``max(MU, MU_EPC)``). A ``CH_CLEAR`` drops the flag, which returns no
-       sooner than TIME tracking samples later. ``MU_FINE`` above MU keeps the
-       flag and the step at MU. An echo-path jump declares EPC, which drops
-       the flag and raises the step, and the flag returns no sooner than TIME
-       tracking samples after the declaration
+       ``max(MU, MU_EPC)``). On the wideband channel a ``CH_CLEAR`` drops the
+       flag, which returns no sooner than TIME tracking samples later.
+       ``MU_FINE`` above MU keeps the flag and the step at MU. An echo-path
+       jump on the wideband channel declares EPC, which drops the flag and
+       raises the step, and the flag returns no sooner than TIME tracking
+       samples after the declaration
    * - ``dtd_clipped_silent_far``
      - mid
      - Full-scale clipped Sin under far-end silence at ERL 6 to 12 dB, on

@@ -1150,8 +1150,8 @@ package mh_tb_det_tests_pkg;
     localparam bit [31:0] ResetMuEpc = 32'h0000_8000;
     localparam bit [31:0] ResetFineStep = 32'h0400_1800;
     localparam bit [31:0] FineAboveMu = 32'h0400_8000;
-    localparam int Cleared = 0;
-    localparam int Jumped = 1;
+    localparam real NoiseDb = 30.0;
+    localparam int Restarted = 1;
     int limit;
 
     function new();
@@ -1160,8 +1160,8 @@ package mh_tb_det_tests_pkg;
 
     virtual function void configure();
       super.configure();
-      limit = plusarg_int("LIMIT", 4000);
-      frames = 5 * limit + 600;
+      limit = plusarg_int("LIMIT", 9600);
+      frames = 4 * limit + 600;
       half_period();
       set_watchdog(frames);
     endfunction
@@ -1210,6 +1210,16 @@ package mh_tb_det_tests_pkg;
       return fine_count;
     endfunction
 
+    // Detector ERLE every 50 ms from the given sample on
+    function string detector_trace(int channel, int first);
+      string trace;
+      trace = "";
+      for (int n = first; n < watch.count(channel); n += samples_of(channel, 50.0)) begin
+        trace = {trace, $sformatf(" %.1f", real'(watch.samples[channel][n].erle) / 256.0)};
+      end
+      return trace;
+    endfunction
+
     // First sample from first on whose fine flag is `want`, or -1
     function int first_fine(int channel, int first, bit want);
       for (int n = first; n < watch.count(channel); n++) begin
@@ -1232,16 +1242,21 @@ package mh_tb_det_tests_pkg;
 
       if (!require_sizes(8, 64, 32, 64)) return;
       wait_reset_done();
+
+      // Noise 30 dB below the far end caps the detector ERLE near 20 dB, where it levels off
+      // within about half a second
       enable = 32'h03;
       wideband = 32'h02;
-      plant_channel(0, FarWhite, 10.0, 1.0, -100.0);
-      plant_channel(1, FarWhite, 12.0, 2.0, -100.0);
+      use_plant(0, FarWhite, -15.0, 10.0, 1.0, 1'b0, NoiseDb);
+      use_plant(1, FarWhite, -15.0, 12.0, 2.0, 1'b1, NoiseDb);
       start(0);
 
       // Converge at the reset settings until FINE reads one on both channels
       wait_fine(32'h03, 1'b1, "converging at MU", waited);
       note($sformatf("CH_STATE.FINE read one on both channels %0d ms after enable", waited / 8));
       for (int c = 0; c < 2; c++) begin
+        note($sformatf("channel %0d detector ERLE every 50 ms from enable, dB:%s", c,
+                       detector_trace(c, 0)));
         on_sample[c] = first_fine(c, 0, 1'b1);
         if (on_sample[c] < 0 || on_sample[c] + 1 >= watch.count(c)) begin
           fail($sformatf("channel %0d: the model never set the fine flag", c));
@@ -1260,31 +1275,31 @@ package mh_tb_det_tests_pkg;
       end
       check_quiet("fine step on");
 
-      // Clear channel 0, which restarts the rule, and wait for the flag to return
-      clear_sample = watch.count(Cleared);
-      write(`MH_REG_CH_CLEAR, 32'(1 << Cleared));
+      // Clear the wideband channel, which restarts the rule, and wait for the flag to return
+      clear_sample = watch.count(Restarted);
+      write(`MH_REG_CH_CLEAR, 32'(1 << Restarted));
       wait_frames(2);
       frame_end(1);
-      read(channel_reg(Cleared, `MH_REG_CH_STATE), state);
+      read(channel_reg(Restarted, `MH_REG_CH_STATE), state);
       check(!state[StateFine], $sformatf("channel %0d: CH_STATE %s after the clear, FINE still set",
-                                        Cleared, mh_tb_hex(state)));
-      for (int n = clear_sample; n < watch.count(Cleared); n++) begin
-        if (watch.samples[Cleared][n].mode == ModeClear) begin
+                                        Restarted, mh_tb_hex(state)));
+      for (int n = clear_sample; n < watch.count(Restarted); n++) begin
+        if (watch.samples[Restarted][n].mode == ModeClear) begin
           clear_sample = n;
           break;
         end
       end
-      check(watch.samples[Cleared][clear_sample].mode == ModeClear && !watch.samples[Cleared][clear_sample].fine,
-            $sformatf("channel %0d: no clearing pass that dropped the fine flag", Cleared));
-      wait_fine(32'(1 << Cleared), 1'b1, "reconverging after the clear", waited);
-      on_sample[Cleared] = first_fine(Cleared, clear_sample, 1'b1);
+      check(watch.samples[Restarted][clear_sample].mode == ModeClear && !watch.samples[Restarted][clear_sample].fine,
+            $sformatf("channel %0d: no clearing pass that dropped the fine flag", Restarted));
+      wait_fine(32'(1 << Restarted), 1'b1, "reconverging after the clear", waited);
+      on_sample[Restarted] = first_fine(Restarted, clear_sample, 1'b1);
       note($sformatf(
            "channel %0d: FINE read one again %0d ms after the clear, flag set %.1f ms after the clearing pass",
-           Cleared, waited / 8, ms_of(Cleared, on_sample[Cleared] - clear_sample)));
-      check(on_sample[Cleared] - clear_sample > 1024, $sformatf(
+           Restarted, waited / 8, ms_of(Restarted, on_sample[Restarted] - clear_sample)));
+      check(on_sample[Restarted] - clear_sample > 1024, $sformatf(
             "channel %0d: fine flag %0d samples after the clearing pass, within TIME of its first rise",
-            Cleared, on_sample[Cleared] - clear_sample));
-      void'(check_steps(Cleared, clear_sample, watch.count(Cleared), ResetFineStep, "after the clear"));
+            Restarted, on_sample[Restarted] - clear_sample));
+      void'(check_steps(Restarted, clear_sample, watch.count(Restarted), ResetFineStep, "after the clear"));
 
       // MU_FINE above MU keeps the flag but not the lower step
       for (int c = 0; c < 2; c++) mark[c] = watch.count(c);
@@ -1310,41 +1325,46 @@ package mh_tb_det_tests_pkg;
       wait_fine(32'h03, 1'b1, "fine step back", waited);
       wait_frames(2);
 
-      // Jump the echo path of channel 1, whose EPC restarts the flag behind the raised step
+      // Jump the echo path of the wideband channel, whose EPC restarts the flag behind the
+      // raised step
       for (int c = 0; c < 2; c++) mark[c] = watch.count(c);
-      plant = plant_of(Jumped);
+      plant = plant_of(Restarted);
       if (plant == null) return;
       plant.jump_path(32'(seed) * 7 + 41);
-      jump_sample = watch.count(Jumped);
+      jump_sample = watch.count(Restarted);
       epc_sample = -1;
       waited = 0;
       while (epc_sample < 0 && waited < limit) begin
         wait_frames(1);
         waited++;
-        for (int n = jump_sample; epc_sample < 0 && n < watch.count(Jumped); n++) begin
-          if (watch.samples[Jumped][n].epc) epc_sample = n;
+        for (int n = jump_sample; epc_sample < 0 && n < watch.count(Restarted); n++) begin
+          if (watch.samples[Restarted][n].epc) epc_sample = n;
         end
       end
       if (epc_sample < 0) begin
-        fail($sformatf("channel %0d: no echo-path change declared after the jump", Jumped));
+        fail($sformatf("channel %0d: no echo-path change declared after the jump", Restarted));
         return;
       end
+      wait_frames(1);
       frame_end(1);
-      read(channel_reg(Jumped, `MH_REG_CH_STATE), state);
-      note($sformatf("channel %0d: EPC %.1f ms after the jump, CH_STATE %s", Jumped,
-                     ms_of(Jumped, epc_sample - jump_sample), mh_tb_hex(state)));
-      check(!watch.samples[Jumped][epc_sample].fine && watch.samples[Jumped][epc_sample].raised,
-            $sformatf("channel %0d: the echo-path change left the fine flag or raised no step", Jumped));
-      check(watch.samples[Jumped][epc_sample+1].mu_eff == ResetMuEpc, $sformatf(
-            "channel %0d: step 0x%04h after the echo-path change", Jumped,
-            watch.samples[Jumped][epc_sample+1].mu_eff));
-      wait_fine(32'(1 << Jumped), 1'b1, "reconverging after the jump", waited);
-      on_sample[Jumped] = first_fine(Jumped, epc_sample, 1'b1);
-      note($sformatf("channel %0d: fine flag %.1f ms after the echo-path change", Jumped,
-                     ms_of(Jumped, on_sample[Jumped] - epc_sample)));
-      check(on_sample[Jumped] - epc_sample >= 1024, $sformatf(
+      read(channel_reg(Restarted, `MH_REG_CH_STATE), state);
+      note($sformatf("channel %0d: EPC %.1f ms after the jump, CH_STATE %s", Restarted,
+                     ms_of(Restarted, epc_sample - jump_sample), mh_tb_hex(state)));
+      check(state[`MH_STATE_EPC] && !state[StateFine], $sformatf(
+            "channel %0d: CH_STATE %s after the echo-path change, expected EPC without FINE",
+            Restarted, mh_tb_hex(state)));
+      check(!watch.samples[Restarted][epc_sample].fine && watch.samples[Restarted][epc_sample].raised,
+            $sformatf("channel %0d: the echo-path change left the fine flag or raised no step", Restarted));
+      check(watch.samples[Restarted][epc_sample+1].mu_eff == ResetMuEpc, $sformatf(
+            "channel %0d: step 0x%04h after the echo-path change", Restarted,
+            watch.samples[Restarted][epc_sample+1].mu_eff));
+      wait_fine(32'(1 << Restarted), 1'b1, "reconverging after the jump", waited);
+      on_sample[Restarted] = first_fine(Restarted, epc_sample, 1'b1);
+      note($sformatf("channel %0d: fine flag %.1f ms after the echo-path change", Restarted,
+                     ms_of(Restarted, on_sample[Restarted] - epc_sample)));
+      check(on_sample[Restarted] - epc_sample >= 1024, $sformatf(
             "channel %0d: fine flag %0d samples after the echo-path change, sooner than TIME",
-            Jumped, on_sample[Jumped] - epc_sample));
+            Restarted, on_sample[Restarted] - epc_sample));
       for (int c = 0; c < 2; c++) begin
         void'(check_steps(c, mark[c], watch.count(c), ResetFineStep, "after the jump"));
       end
