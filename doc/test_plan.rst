@@ -261,7 +261,9 @@ Tests
        ``MU_FINE`` above MU keeps the flag and the step at MU. An echo-path
        jump on the wideband channel declares EPC, which drops the flag and
        raises the step, and the flag returns no sooner than TIME tracking
-       samples after the declaration
+       samples after the declaration. With a TIME of 16 a second jump brings
+       the flag back while the raised step runs, ``CH_STATE`` reads EPC and
+       FINE together and the raised step is used
    * - ``dtd_clipped_silent_far``
      - mid
      - Full-scale clipped Sin under far-end silence at ERL 6 to 12 dB, on
@@ -528,9 +530,13 @@ last ``nlp_stat_valid``, and comfort noise plays while ``gate`` is set.
    * - Detector
      - ``c_detector_double_talk_start``, ``c_detector_double_talk_end``,
        ``c_detector_boost_start``, ``c_detector_boost_end``,
+       ``c_detector_fine_start``, ``c_detector_fine_end``,
        ``c_detector_diverge_clear``
-     - A bit of ``dtd_freeze`` or ``dtd_boost`` rises or falls, and
-       ``dtd_clear_valid`` pulses
+     - A bit of ``dtd_freeze``, ``dtd_boost`` or ``dtd_fine`` rises or falls,
+       and ``dtd_clear_valid`` pulses
+   * -
+     - ``c_detector_fine_with_boost``
+     - A channel has its ``dtd_fine`` and ``dtd_boost`` bits set together
    * - Tone disabler
      - ``c_tone_disable_start``, ``c_tone_disable_end``,
        ``c_tone_nlp_off_start``, ``c_tone_nlp_off_end``,

@@ -1150,6 +1150,7 @@ package mh_tb_det_tests_pkg;
     localparam bit [31:0] ResetMuEpc = 32'h0000_8000;
     localparam bit [31:0] ResetFineStep = 32'h0400_1800;
     localparam bit [31:0] FineAboveMu = 32'h0400_8000;
+    localparam bit [31:0] FineShortTime = 32'h0010_1800;
     localparam real NoiseDb = 30.0;
     localparam int Restarted = 1;
     int limit;
@@ -1161,7 +1162,7 @@ package mh_tb_det_tests_pkg;
     virtual function void configure();
       super.configure();
       limit = plusarg_int("LIMIT", 9600);
-      frames = 4 * limit + 600;
+      frames = 6 * limit + 600;
       half_period();
       set_watchdog(frames);
     endfunction
@@ -1239,6 +1240,8 @@ package mh_tb_det_tests_pkg;
       int epc_sample;
       int fine_count;
       int window;
+      int both_sample;
+      bit both_read;
 
       if (!require_sizes(8, 64, 32, 64)) return;
       wait_reset_done();
@@ -1368,6 +1371,40 @@ package mh_tb_det_tests_pkg;
       for (int c = 0; c < 2; c++) begin
         void'(check_steps(c, mark[c], watch.count(c), ResetFineStep, "after the jump"));
       end
+
+      // A TIME of 16 samples brings the fine flag back while the raised step still runs
+      write_check(RegFineStep, FineShortTime);
+      wait_frames(2);
+      for (int c = 0; c < 2; c++) mark[c] = watch.count(c);
+      plant.jump_path(32'(seed) * 7 + 59);
+      both_read = 1'b0;
+      waited = 0;
+      while (!both_read && waited < limit) begin
+        wait_frames(1);
+        waited++;
+        frame_end(1);
+        read(channel_reg(Restarted, `MH_REG_CH_STATE), state);
+        both_read = state[`MH_STATE_EPC] && state[StateFine];
+      end
+      check(both_read, $sformatf(
+            "channel %0d: CH_STATE never read EPC and FINE together with TIME 16 after a jump",
+            Restarted));
+      both_sample = -1;
+      for (int n = mark[Restarted]; both_sample < 0 && n + 1 < watch.count(Restarted); n++) begin
+        if (watch.samples[Restarted][n].raised && watch.samples[Restarted][n].fine) both_sample = n;
+      end
+      if (both_sample >= 0) begin
+        note($sformatf("channel %0d: EPC and FINE read together %0d ms after the second jump, step 0x%04h after the first sample with both",
+                       Restarted, waited / 8, watch.samples[Restarted][both_sample+1].mu_eff));
+        check(watch.samples[Restarted][both_sample+1].mu_eff == ResetMuEpc, $sformatf(
+              "channel %0d: step 0x%04h with both flags set, the raised step must win", Restarted,
+              watch.samples[Restarted][both_sample+1].mu_eff));
+      end
+      for (int c = 0; c < 2; c++) begin
+        void'(check_steps(c, mark[c], watch.count(c), FineShortTime, "with TIME 16"));
+      end
+      write_check(RegFineStep, ResetFineStep);
+      run_frames(400, "back at the reset TIME");
       check_quiet("end");
       for (int c = 0; c < 2; c++) begin
         note($sformatf("channel %0d: ERLE %.1f dB over the last 100 ms", c, last_erle(c, 10)));
