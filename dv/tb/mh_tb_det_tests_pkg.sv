@@ -1370,6 +1370,8 @@ package mh_tb_det_tests_pkg;
             Restarted, on_sample[Restarted] - epc_sample));
       for (int c = 0; c < 2; c++) begin
         void'(check_steps(c, mark[c], watch.count(c), ResetFineStep, "after the jump"));
+        note($sformatf("channel %0d: ERLE %.1f dB over the last 100 ms", c, last_erle(c, 10)));
+        check(last_erle(c, 10) >= Reconverged, $sformatf("channel %0d did not converge", c));
       end
 
       // A TIME of 16 samples brings the fine flag back while the raised step still runs
@@ -1406,10 +1408,6 @@ package mh_tb_det_tests_pkg;
       write_check(RegFineStep, ResetFineStep);
       run_frames(400, "back at the reset TIME");
       check_quiet("end");
-      for (int c = 0; c < 2; c++) begin
-        note($sformatf("channel %0d: ERLE %.1f dB over the last 100 ms", c, last_erle(c, 10)));
-        check(last_erle(c, 10) >= Reconverged, $sformatf("channel %0d did not stay converged", c));
-      end
     endtask
   endclass
 
