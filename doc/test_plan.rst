@@ -119,8 +119,9 @@ Tests
    * - ``selftest``
      - model
      - Reference model against vectors from an independent implementation of
-       the specification's arithmetic, and the fine-step rule against cases
-       worked by hand: a rise, a flat run to TIME, a fall, records that are
+       the specification's arithmetic, among them a detector trace with a
+       TIME of 8 samples in which the fine flag comes and goes, and the
+       fine-step rule against cases worked by hand: a rise, a flat run to TIME, a fall, records that are
        missing or not tracking, a rise of exactly RISE, restarts by a clearing
        pass, a divergence and an echo-path change, and ``mu_eff`` in the step
        scalars with ``MU_FINE`` below, equal to and above MU and under a

@@ -630,7 +630,10 @@ DET_TRACE_REGS = dict(geigel=0x00034000, ncc=0x0332C000, detect=0x00040300,
                       boost=0x0006C000, diverge=0x0004FF00, fine=0x04001800, rise=0x00000080)
 
 
-def det_trace(rng):
+FINE_TRACE_REGS = dict(DET_TRACE_REGS, fine=0x00081000)
+
+
+def det_trace(rng, base=DET_TRACE_REGS):
     """Detector run at MAX_TAPS = 8 with an echo that arrives after 24 samples, double talk,
     path jumps and divergence."""
     ch = Channel(8)
@@ -638,7 +641,7 @@ def det_trace(rng):
     rows = []
     hist = [0] * 8
     for n in range(240):
-        regs = dict(DET_TRACE_REGS)
+        regs = dict(base)
         if 180 <= n < 200:
             regs['geigel'] = 0x0003FFFF
             regs['diverge'] = 0x00040100
@@ -818,6 +821,18 @@ def main():
     out.append("rot2")
     for v in rot2_vectors(rng):
         out.append(row(v))
+    out.append("finetrace")
+    rows, _ = det_trace(rng, FINE_TRACE_REGS)
+    fine = dict(fine=0, lowered=0, raised=0)
+    for x, d, missing, freeze, bypass, event, geigel, diverge, r in rows:
+        out.append(row((x, d, missing, freeze, bypass, event, geigel, diverge, r['y'], r['e'],
+                        r['state'],
+                        r['erl'], r['erle'], r['epc'], r['div'], r['A'], r['B'], r['s'])))
+        fine['fine'] += (r['state'] >> 10) & 1
+        fine['raised'] += (r['state'] >> 7) & 1
+    print("fine trace: %(fine)d samples with the fine flag, %(raised)d with the raised step"
+          % fine, file=sys.stderr)
+
     sat_y, exact_y = accumulator_case()
     out.append("accumulator y saturated %d, unsaturated %d" % (sat_y, exact_y))
     print("\n".join(out))
