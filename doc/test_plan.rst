@@ -122,7 +122,13 @@ Tests
    * - ``selftest``
      - model
      - Reference model against vectors from an independent implementation of
-       the specification's arithmetic
+       the specification's arithmetic, among them a detector trace with a
+       TIME of 8 samples in which the fine flag comes and goes, and the
+       fine-step rule against cases worked by hand: a rise, a flat run to TIME, a fall, records that are
+       missing or not tracking, a rise of exactly RISE, restarts by a clearing
+       pass, a divergence and an echo-path change, and ``mu_eff`` in the step
+       scalars with ``MU_FINE`` below, equal to and above MU and under a
+       raised step
    * - ``filt_mem``
      - unit
      - Pass arithmetic, modes, saturation, fill masking and memory bus timing,
@@ -206,7 +212,10 @@ Tests
    * - ``erle``
      - erle
      - ERLE after 1 s against the 30 dB target, and sample dumps for the
-       floating-point IPNLMS, which must agree within 1 dB in every 10 ms window
+       floating-point IPNLMS, which must agree within 1 dB in every 10 ms
+       window. Each dump line carries the sample's ``mu_eff``, and the float
+       IPNLMS takes its step from there, because the step schedule is a
+       detector decision and not filter arithmetic
    * - ``pulse_far_end``
      - erle
      - Convergence on a pulse-train far end, which diverges under E(n)/L
@@ -264,6 +273,22 @@ Tests
      - Path inverted at half gain under a zero step: divergence declared, the
        clear held while ``CH_FREEZE`` is set and performed by the first active
        pass, ``DIVERGE_COUNT`` and ``IRQ_STATUS.DIVERGE``, reconvergence
+   * - ``dtd_fine``
+     - mid
+     - Narrowband and wideband channels converging at the reset settings,
+       with near-end noise 30 dB below the far end so that the detector ERLE
+       levels off near 20 dB: ``CH_STATE.FINE`` read at the end of every
+       frame until it reads one on both,
+       and every sample's ``mu_eff`` follows the raised-step and fine flags
+       of the sample before (MU, ``min(MU, MU_FINE)`` or
+       ``max(MU, MU_EPC)``). On the wideband channel a ``CH_CLEAR`` drops the
+       flag, which returns no sooner than TIME tracking samples later.
+       ``MU_FINE`` above MU keeps the flag and the step at MU. An echo-path
+       jump on the wideband channel declares EPC, which drops the flag and
+       raises the step, and the flag returns no sooner than TIME tracking
+       samples after the declaration. With a TIME of 16 a second jump brings
+       the flag back while the raised step runs, ``CH_STATE`` reads EPC and
+       FINE together and the raised step is used
    * - ``dtd_clipped_silent_far``
      - mid
      - Full-scale clipped Sin under far-end silence at ERL 6 to 12 dB, on
@@ -551,9 +576,13 @@ last ``nlp_stat_valid``, and comfort noise plays while ``gate`` is set.
    * - Detector
      - ``c_detector_double_talk_start``, ``c_detector_double_talk_end``,
        ``c_detector_boost_start``, ``c_detector_boost_end``,
+       ``c_detector_fine_start``, ``c_detector_fine_end``,
        ``c_detector_diverge_clear``
-     - A bit of ``dtd_freeze`` or ``dtd_boost`` rises or falls, and
-       ``dtd_clear_valid`` pulses
+     - A bit of ``dtd_freeze``, ``dtd_boost`` or ``dtd_fine`` rises or falls,
+       and ``dtd_clear_valid`` pulses
+   * -
+     - ``c_detector_fine_with_boost``
+     - A channel has its ``dtd_fine`` and ``dtd_boost`` bits set together
    * - Tone disabler
      - ``c_tone_disable_start``, ``c_tone_disable_end``,
        ``c_tone_nlp_off_start``, ``c_tone_nlp_off_end``,

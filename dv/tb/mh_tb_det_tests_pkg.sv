@@ -29,6 +29,8 @@ package mh_tb_det_tests_pkg;
     bit dt;
     bit raised_step;
     bit raised;
+    bit fine;
+    bit fine_step;
     bit far_active;
     bit disabled;
     bit clear_pending;
@@ -62,6 +64,8 @@ package mh_tb_det_tests_pkg;
       sample.dt = result.dt;
       sample.raised_step = result.raised_step;
       sample.raised = result.raised;
+      sample.fine = result.fine;
+      sample.fine_step = result.fine_step;
       sample.far_active = result.far_active;
       sample.disabled = result.disabled;
       sample.clear_pending = result.clear_pending;
@@ -1139,6 +1143,274 @@ package mh_tb_det_tests_pkg;
     endtask
   endclass
 
+  // Fine step on converged channels: CH_STATE.FINE read every frame, the step it selects,
+  // and its restart by a clear, by MU_FINE above MU and by an echo-path change
+  class mh_tb_test_dtd_fine extends mh_tb_det_test;
+    localparam bit [31:0] ResetMu = 32'h0000_4000;
+    localparam bit [31:0] ResetMuEpc = 32'h0000_8000;
+    localparam bit [31:0] ResetFineStep = 32'h0400_1800;
+    localparam bit [31:0] FineAboveMu = 32'h0400_8000;
+    localparam bit [31:0] FineShortTime = 32'h0010_1800;
+    localparam real NoiseDb = 30.0;
+    localparam int Restarted = 1;
+    int limit;
+
+    function new();
+      super.new("dtd_fine");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      limit = plusarg_int("LIMIT", 9600);
+      frames = 6 * limit + 600;
+      half_period();
+      set_watchdog(frames);
+    endfunction
+
+    // Read CH_STATE of both channels at the end of every frame until FINE reads `want` on
+    // every channel of `which`, or the limit, and return the frames waited
+    task wait_fine(bit [31:0] which, bit want, string label, output int waited);
+      bit [31:0] state;
+      bit done;
+      waited = 0;
+      done = 1'b0;
+      while (!done && waited < limit) begin
+        wait_frames(1);
+        waited++;
+        frame_end(2);
+        done = 1'b1;
+        for (int c = 0; c < 2; c++) begin
+          read(channel_reg(c, `MH_REG_CH_STATE), state);
+          if (which[c] && state[StateFine] != want) done = 1'b0;
+        end
+        if (waited % ProgressFrames == 0) note($sformatf("%s, %0d ms", label, waited / 8));
+      end
+      check(done, $sformatf("%s: CH_STATE.FINE did not read %0d within %0d frames", label, want,
+                            limit));
+    endtask
+
+    // Step of sample n from the flags after sample n-1, against the model's mu_eff
+    function int check_steps(int channel, int first, int last, bit [31:0] fine_step,
+                             string label);
+      int unsigned mu_fine;
+      int unsigned expected;
+      int fine_count;
+      int wrong;
+      mu_fine = fine_step & 32'hFFFF;
+      fine_count = 0;
+      wrong = 0;
+      for (int n = (first < 1) ? 1 : first; n < last && n < watch.count(channel); n++) begin
+        if (watch.samples[channel][n-1].raised) expected = (ResetMuEpc > ResetMu) ? ResetMuEpc : ResetMu;
+        else if (watch.samples[channel][n-1].fine) expected = (mu_fine < ResetMu) ? mu_fine : ResetMu;
+        else expected = ResetMu;
+        if (watch.samples[channel][n].mu_eff != expected) wrong++;
+        if (watch.samples[channel][n].mu_eff == mu_fine && mu_fine != ResetMu) fine_count++;
+      end
+      check(wrong == 0, $sformatf("%s: channel %0d has %0d samples whose step does not follow the flags",
+                                  label, channel, wrong));
+      return fine_count;
+    endfunction
+
+    // Detector ERLE every 50 ms from the given sample on
+    function string detector_trace(int channel, int first);
+      string trace;
+      trace = "";
+      for (int n = first; n < watch.count(channel); n += samples_of(channel, 50.0)) begin
+        trace = {trace, $sformatf(" %.1f", real'(watch.samples[channel][n].erle) / 256.0)};
+      end
+      return trace;
+    endfunction
+
+    // First sample from first on whose fine flag is `want`, or -1
+    function int first_fine(int channel, int first, bit want);
+      for (int n = first; n < watch.count(channel); n++) begin
+        if (watch.samples[channel][n].fine == want) return n;
+      end
+      return -1;
+    endfunction
+
+    virtual task run();
+      mh_plant_channel plant;
+      bit [31:0] state;
+      int waited;
+      int mark[2];
+      int on_sample[2];
+      int clear_sample;
+      int jump_sample;
+      int epc_sample;
+      int fine_count;
+      int window;
+      int both_sample;
+      bit both_read;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+
+      // Noise 30 dB below the far end caps the detector ERLE near 20 dB, where it levels off
+      // within about half a second
+      enable = 32'h03;
+      wideband = 32'h02;
+      use_plant(0, FarWhite, -15.0, 10.0, 1.0, 1'b0, NoiseDb);
+      use_plant(1, FarWhite, -15.0, 12.0, 2.0, 1'b1, NoiseDb);
+      start(0);
+
+      // Converge at the reset settings until FINE reads one on both channels
+      wait_fine(32'h03, 1'b1, "converging at MU", waited);
+      note($sformatf("CH_STATE.FINE read one on both channels %0d ms after enable", waited / 8));
+      for (int c = 0; c < 2; c++) begin
+        note($sformatf("channel %0d detector ERLE every 50 ms from enable, dB:%s", c,
+                       detector_trace(c, 0)));
+        on_sample[c] = first_fine(c, 0, 1'b1);
+        if (on_sample[c] < 0 || on_sample[c] + 1 >= watch.count(c)) begin
+          fail($sformatf("channel %0d: the model never set the fine flag", c));
+          return;
+        end
+        window = on_sample[c] / (wideband[c] ? 160 : 80);
+        fine_count = check_steps(c, 0, watch.count(c), ResetFineStep, "reset settings");
+        note($sformatf(
+             "channel %0d (%s): fine flag from sample %0d (%.1f ms), ERLE %.1f dB in that 10 ms window, detector ERLE %.1f dB, step 0x%04h then 0x%04h, %0d samples at the fine step",
+             c, wideband[c] ? "wideband" : "narrowband", on_sample[c], ms_of(c, on_sample[c]),
+             (window < watch.windows(c)) ? watch.erle_db[c][window] : -99.0,
+             real'(watch.samples[c][on_sample[c]].erle) / 256.0,
+             watch.samples[c][on_sample[c]].mu_eff, watch.samples[c][on_sample[c]+1].mu_eff,
+             fine_count));
+        check(fine_count > 0, $sformatf("channel %0d never used the fine step", c));
+      end
+      check_quiet("fine step on");
+
+      // Clear the wideband channel, which restarts the rule, and wait for the flag to return
+      clear_sample = watch.count(Restarted);
+      write(`MH_REG_CH_CLEAR, 32'(1 << Restarted));
+      wait_frames(2);
+      frame_end(1);
+      read(channel_reg(Restarted, `MH_REG_CH_STATE), state);
+      check(!state[StateFine], $sformatf("channel %0d: CH_STATE %s after the clear, FINE still set",
+                                        Restarted, mh_tb_hex(state)));
+      for (int n = clear_sample; n < watch.count(Restarted); n++) begin
+        if (watch.samples[Restarted][n].mode == ModeClear) begin
+          clear_sample = n;
+          break;
+        end
+      end
+      check(watch.samples[Restarted][clear_sample].mode == ModeClear && !watch.samples[Restarted][clear_sample].fine,
+            $sformatf("channel %0d: no clearing pass that dropped the fine flag", Restarted));
+      wait_fine(32'(1 << Restarted), 1'b1, "reconverging after the clear", waited);
+      on_sample[Restarted] = first_fine(Restarted, clear_sample, 1'b1);
+      note($sformatf(
+           "channel %0d: FINE read one again %0d ms after the clear, flag set %.1f ms after the clearing pass",
+           Restarted, waited / 8, ms_of(Restarted, on_sample[Restarted] - clear_sample)));
+      check(on_sample[Restarted] - clear_sample > 1024, $sformatf(
+            "channel %0d: fine flag %0d samples after the clearing pass, within TIME of its first rise",
+            Restarted, on_sample[Restarted] - clear_sample));
+      void'(check_steps(Restarted, clear_sample, watch.count(Restarted), ResetFineStep, "after the clear"));
+
+      // MU_FINE above MU keeps the flag but not the lower step
+      for (int c = 0; c < 2; c++) mark[c] = watch.count(c);
+      write_check(RegFineStep, FineAboveMu);
+      wait_frames(2);
+      for (int c = 0; c < 2; c++) begin
+        void'(check_steps(c, 1, mark[c], ResetFineStep, "before MU_FINE above MU"));
+        mark[c] = watch.count(c);
+      end
+      run_frames(200, "MU_FINE above MU");
+      frame_end(2);
+      for (int c = 0; c < 2; c++) begin
+        read(channel_reg(c, `MH_REG_CH_STATE), state);
+        fine_count = 0;
+        for (int n = mark[c]; n < watch.count(c); n++) fine_count += watch.samples[c][n].fine;
+        check(check_steps(c, mark[c], watch.count(c), FineAboveMu, "MU_FINE above MU") == 0,
+              $sformatf("channel %0d: a step other than MU with MU_FINE above MU", c));
+        check(fine_count > 0, $sformatf("channel %0d: fine flag never set with MU_FINE above MU", c));
+        note($sformatf("channel %0d with MU_FINE above MU: CH_STATE %s, %0d of %0d samples with the fine flag, all at MU",
+                       c, mh_tb_hex(state), fine_count, watch.count(c) - mark[c]));
+      end
+      write_check(RegFineStep, ResetFineStep);
+      wait_fine(32'h03, 1'b1, "fine step back", waited);
+      wait_frames(2);
+
+      // Jump the echo path of the wideband channel, whose EPC restarts the flag behind the
+      // raised step
+      for (int c = 0; c < 2; c++) mark[c] = watch.count(c);
+      plant = plant_of(Restarted);
+      if (plant == null) return;
+      plant.jump_path(32'(seed) * 7 + 41);
+      jump_sample = watch.count(Restarted);
+      epc_sample = -1;
+      waited = 0;
+      while (epc_sample < 0 && waited < limit) begin
+        wait_frames(1);
+        waited++;
+        for (int n = jump_sample; epc_sample < 0 && n < watch.count(Restarted); n++) begin
+          if (watch.samples[Restarted][n].epc) epc_sample = n;
+        end
+      end
+      if (epc_sample < 0) begin
+        fail($sformatf("channel %0d: no echo-path change declared after the jump", Restarted));
+        return;
+      end
+      wait_frames(1);
+      frame_end(1);
+      read(channel_reg(Restarted, `MH_REG_CH_STATE), state);
+      note($sformatf("channel %0d: EPC %.1f ms after the jump, CH_STATE %s", Restarted,
+                     ms_of(Restarted, epc_sample - jump_sample), mh_tb_hex(state)));
+      check(state[`MH_STATE_EPC] && !state[StateFine], $sformatf(
+            "channel %0d: CH_STATE %s after the echo-path change, expected EPC without FINE",
+            Restarted, mh_tb_hex(state)));
+      check(!watch.samples[Restarted][epc_sample].fine && watch.samples[Restarted][epc_sample].raised,
+            $sformatf("channel %0d: the echo-path change left the fine flag or raised no step", Restarted));
+      check(watch.samples[Restarted][epc_sample+1].mu_eff == ResetMuEpc, $sformatf(
+            "channel %0d: step 0x%04h after the echo-path change", Restarted,
+            watch.samples[Restarted][epc_sample+1].mu_eff));
+      wait_fine(32'(1 << Restarted), 1'b1, "reconverging after the jump", waited);
+      on_sample[Restarted] = first_fine(Restarted, epc_sample, 1'b1);
+      note($sformatf("channel %0d: fine flag %.1f ms after the echo-path change", Restarted,
+                     ms_of(Restarted, on_sample[Restarted] - epc_sample)));
+      check(on_sample[Restarted] - epc_sample >= 1024, $sformatf(
+            "channel %0d: fine flag %0d samples after the echo-path change, sooner than TIME",
+            Restarted, on_sample[Restarted] - epc_sample));
+      for (int c = 0; c < 2; c++) begin
+        void'(check_steps(c, mark[c], watch.count(c), ResetFineStep, "after the jump"));
+        note($sformatf("channel %0d: ERLE %.1f dB over the last 100 ms", c, last_erle(c, 10)));
+        check(last_erle(c, 10) >= Reconverged, $sformatf("channel %0d did not converge", c));
+      end
+
+      // A TIME of 16 samples brings the fine flag back while the raised step still runs
+      write_check(RegFineStep, FineShortTime);
+      wait_frames(2);
+      for (int c = 0; c < 2; c++) mark[c] = watch.count(c);
+      plant.jump_path(32'(seed) * 7 + 59);
+      both_read = 1'b0;
+      waited = 0;
+      while (!both_read && waited < limit) begin
+        wait_frames(1);
+        waited++;
+        frame_end(1);
+        read(channel_reg(Restarted, `MH_REG_CH_STATE), state);
+        both_read = state[`MH_STATE_EPC] && state[StateFine];
+      end
+      check(both_read, $sformatf(
+            "channel %0d: CH_STATE never read EPC and FINE together with TIME 16 after a jump",
+            Restarted));
+      both_sample = -1;
+      for (int n = mark[Restarted]; both_sample < 0 && n + 1 < watch.count(Restarted); n++) begin
+        if (watch.samples[Restarted][n].raised && watch.samples[Restarted][n].fine) both_sample = n;
+      end
+      if (both_sample >= 0) begin
+        note($sformatf("channel %0d: EPC and FINE read together %0d ms after the second jump, step 0x%04h after the first sample with both",
+                       Restarted, waited / 8, watch.samples[Restarted][both_sample+1].mu_eff));
+        check(watch.samples[Restarted][both_sample+1].mu_eff == ResetMuEpc, $sformatf(
+              "channel %0d: step 0x%04h with both flags set, the raised step must win", Restarted,
+              watch.samples[Restarted][both_sample+1].mu_eff));
+      end
+      for (int c = 0; c < 2; c++) begin
+        void'(check_steps(c, mark[c], watch.count(c), FineShortTime, "with TIME 16"));
+      end
+      write_check(RegFineStep, ResetFineStep);
+      run_frames(400, "back at the reset TIME");
+      check_quiet("end");
+    endtask
+  endclass
+
   // One tone scenario of a channel
   typedef struct {
     int path;
@@ -1585,6 +1857,11 @@ package mh_tb_det_tests_pkg;
       end
       "dtd_clipped_silent_far": begin
         mh_tb_test_dtd_clipped_silent_far test;
+        test = new();
+        return test;
+      end
+      "dtd_fine": begin
+        mh_tb_test_dtd_fine test;
         test = new();
         return test;
       end
