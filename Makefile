@@ -22,8 +22,10 @@ NLP_RTL := $(addprefix $(RTL_DIR)/,mh_ram_sp.v mh_nlp_path.v mh_nlp_refit_shape.
 NLP_TB := dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv dv/unit/mh_nlp_tb.sv
 NLP_CHECKERS := $(sort $(wildcard dv/checkers/mh_nlp*_sva.sv))
 SIM_OPT ?= -O2
-SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-	-Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=-O2
+SIM_MODE ?= --binary
+SIM_ARGS ?=
+SIM_FLAGS := $(SIM_MODE) --timing --assert --x-initial unique --x-assign unique \
+	-Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=-O2 $(SIM_ARGS)
 RUN_FLAGS := +verilator+rand+reset+2
 COV_FLAGS :=
 COV_VLT = $(filter %.vlt,$(COV_FLAGS))

@@ -389,6 +389,12 @@ never enter the product. A mutant is killed when its test fails or the
 testbench's cycle watchdog ends it. A build error is not a kill, and such a row
 leaves the table.
 
+The mutants that share a parameter set also share one build of the unmutated
+RTL, made at the start with every generated C++ file compiled on its own. Each
+mutant is still verilated from its own copy of the RTL, and only the generated
+files that differ from that base build are compiled again, which is usually one
+file of the design.
+
 Coverage
 --------
 

@@ -5,6 +5,33 @@ build=${BUILD:-build}/mutants
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.txt
 jobs=${JOBS:-$(nproc)}
+opt=${MUTANT_OPT:--O1}
+
+# Binary of a test configuration under one build folder
+binary() {
+  case $2 in
+    model) echo "$1/model_selftest/sim" ;;
+    unitrefit) echo "$1/unitrefit/sim" ;;
+    unit | unitsmall) echo "$1/unit_$2/sim" ;;
+    nlp | nlpwide) echo "$1/nlpunit_$2/sim" ;;
+    *) echo "$1/sim_$2/sim" ;;
+  esac
+}
+
+# Build one binary from the RTL copy under its build folder
+build() {
+  make --no-print-directory -s BUILD="$1" RTL_DIR="$1/rtl" SIM_OPT="$opt" "${@:3}" "$2"
+}
+
+# Build one base binary: config
+if [ "${1:-}" = --base ]; then
+  target=$(binary "$build/base" "$2")
+  echo "mutants: building the base binary of $2" >&2
+  if ! build "$build/base" "$target" SIM_ARGS="--output-groups 0" > "$build/base/$2.log" 2>&1; then
+    echo "mutants: the base binary of $2 did not build, so its mutants build in full" >&2
+  fi
+  exit 0
+fi
 
 # Run one mutant: id file line test old new
 if [ "${1:-}" = --one ]; then
@@ -32,17 +59,37 @@ if [ "${1:-}" = --one ]; then
 
   name=${test%@*}
   config=${test#*@}
-  case $config in
-    model) target=$dir/model_selftest/sim ;;
-    unitrefit) target=$dir/unitrefit/sim ;;
-    unit | unitsmall) target=$dir/unit_$config/sim ;;
-    nlp | nlpwide) target=$dir/nlpunit_$config/sim ;;
-    *) target=$dir/sim_$config/sim ;;
-  esac
+  target=$(binary "$dir" "$config")
+  base=$(binary "$build/base" "$config")
+
   # Build at -O1, because the compile of a mutant costs far more CPU than its run
   echo "mutant: $id building $target" >&2
-  if ! make --no-print-directory -s BUILD="$dir" RTL_DIR="$dir/rtl" SIM_OPT="${MUTANT_OPT:--O1}" "$target" \
-    > "$dir/build.log" 2>&1; then
+  if [ -x "$base" ]; then
+    # Verilate alone, then take the base objects of every file that came out the same.
+    # The copies keep the base times, so make recompiles only the files that changed.
+    folder=${target%/sim}
+    built=false
+    if build "$dir" "$target" SIM_MODE="--main --exe" SIM_ARGS="--output-groups 0" > "$dir/build.log" 2>&1; then
+      for file in "${base%/sim}"/*; do
+        copy=$folder/${file##*/}
+        if [ "$file" = "$base" ]; then
+          continue
+        elif [ ! -e "$copy" ]; then
+          cp -p "$file" "$copy"
+        elif cmp -s "$file" "$copy"; then
+          touch -r "$file" "$copy"
+        fi
+      done
+      makefile=$(ls "$folder"/V*.mk | grep -v _classes.mk)
+      make -C "$folder" -f "${makefile##*/}" -j 2 OPT_FAST="$opt" OPT_GLOBAL=-O2 sim >> "$dir/build.log" 2>&1 \
+        && built=true
+    fi
+  elif build "$dir" "$target" > "$dir/build.log" 2>&1; then
+    built=true
+  else
+    built=false
+  fi
+  if ! $built || [ ! -x "$target" ]; then
     echo "$id NOBUILD"
     exit 0
   fi
@@ -75,6 +122,16 @@ fi
 
 mkdir -p "$build"
 rows=$(($(wc -l < "$table") - 1))
+
+# Build the unmutated binary of every configuration that several mutants share. Its
+# files are not grouped, so that a mutant recompiles only the files its change touches.
+rm -rf "$build/base"
+mkdir -p "$build/base"
+cp -r rtl "$build/base/rtl"
+shared=$(tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line class test old new; do
+  [ -f "dv/mutants/$id.eqy" ] || echo "${test#*@}"
+done | sort | uniq -d)
+printf '%s\n' $shared | xargs -r -n 1 -P "$jobs" "$0" --base
 echo "mutants: running $rows mutants, $jobs at a time"
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line class test old new; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
