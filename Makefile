@@ -141,16 +141,42 @@ binary = $(if $(filter model,$(2)),$(BUILD)/model_selftest/sim,$(if $(filter uni
 test_name = $(word 1,$(subst @, ,$(1)))
 test_config = $(word 1,$(subst :, ,$(word 2,$(subst @, ,$(1)))))
 test_seed = $(or $(word 2,$(subst :, ,$(1))),1)
-coverage_args = $(if $(COV_FLAGS),+verilator+coverage+file+$(BUILD)/dat/$(subst :,_,$(1)).dat)
+test_binary = $(call binary,$(call test_name,$(1)),$(call test_config,$(1)))
+
+# Tests that run on the plain binary under COVERAGE=1 too, and so add no coverage data
+# The instrumented slot_2000 costs twice the CPU of the plain run and would set the length
+# of the whole CI run on two cores.
+COV_PLAIN := slot_2000@ship
+PLAIN_BUILD ?= $(BUILD)
+is_plain = $(and $(COV_FLAGS),$(filter $(1),$(COV_PLAIN)))
+log_binary = $(if $(call is_plain,$(1)),$(patsubst $(BUILD)/%,$(PLAIN_BUILD)/%,$(call test_binary,$(1))),$(call test_binary,$(1)))
+coverage_args = $(if $(COV_FLAGS),$(if $(call is_plain,$(1)),,+verilator+coverage+file+$(BUILD)/dat/$(subst :,_,$(1)).dat))
+
 TEST_LOGS := $(foreach t,$(TESTS),$(BUILD)/logs/$(subst :,_,$(t)).log)
 RUN_LOGS := $(patsubst $(BUILD)/%,$(RUN_BUILD)/%,$(TEST_LOGS))
-RUN_BINARIES := $(sort $(foreach t,$(TESTS),$(call binary,$(call test_name,$(t)),$(call test_config,$(t)))))
-COV_DATA := $(foreach t,$(TESTS),$(COV_BUILD)/dat/$(subst :,_,$(t)).dat)
-RUN_MAKE = $(MAKE) --no-print-directory -k -j $(JOBS) BUILD=$(1) \
+COV_TESTS := $(filter-out $(COV_PLAIN),$(TESTS))
+COV_DATA := $(foreach t,$(COV_TESTS),$(COV_BUILD)/dat/$(subst :,_,$(t)).dat)
+COV_BINARIES := $(sort $(foreach t,$(COV_TESTS),$(patsubst $(BUILD)/%,$(COV_BUILD)/%,$(call test_binary,$(t)))))
+PLAIN_BINARIES := $(sort $(foreach t,$(filter $(COV_PLAIN),$(TESTS)),$(call test_binary,$(t))))
+PLAIN_MAKE = $(MAKE) --no-print-directory -k -j $(or $(1),$(JOBS)) BUILD=$(BUILD)
+RUN_MAKE = $(MAKE) --no-print-directory -k -j $(or $(2),$(JOBS)) BUILD=$(1) PLAIN_BUILD=$(BUILD) \
 	COV_FLAGS="$(if $(COVERAGE),$(COV_RUN_FLAGS))"
 
+# The head of the test list and the rest, each with the binaries that its runs need
+run_plain = $(if $(COVERAGE),$(filter $(1),$(COV_PLAIN)))
+run_binary = $(if $(call run_plain,$(1)),$(call test_binary,$(1)),$(patsubst $(BUILD)/%,$(RUN_BUILD)/%,$(call test_binary,$(1))))
+HEAD := $(firstword $(TESTS))
+HEAD_BINARY := $(call run_binary,$(HEAD))
+HEAD_LOG := $(firstword $(RUN_LOGS))
+HEAD_MAKE = $(if $(call run_plain,$(HEAD)),$(call PLAIN_MAKE,1),$(call RUN_MAKE,$(RUN_BUILD),1))
+REST := $(wordlist 2,$(words $(TESTS)),$(TESTS))
+REST_LOGS := $(wordlist 2,$(words $(RUN_LOGS)),$(RUN_LOGS))
+REST_BINARIES := $(filter-out $(HEAD_BINARY),$(sort $(foreach t,$(REST),$(if $(call run_plain,$(t)),,$(call run_binary,$(t))))))
+REST_PLAIN := $(filter-out $(HEAD_BINARY),$(sort $(foreach t,$(REST),$(if $(call run_plain,$(t)),$(call run_binary,$(t))))))
+REST_JOBS := $(shell expr $(JOBS) - 1 \| 1)
+
 define test_rule
-$(BUILD)/logs/$(subst :,_,$(1)).log: $(call binary,$(call test_name,$(1)),$(call test_config,$(1)))
+$(BUILD)/logs/$(subst :,_,$(1)).log: $(call log_binary,$(1))
 	@mkdir -p $(BUILD)/logs $(BUILD)/dump
 	@scripts/run_test.sh $$@ $$< +TEST=$(call test_name,$(1)) +SEED=$(call test_seed,$(1)) \
 		+seed=$(call test_seed,$(1)) +verilator+seed+$(call test_seed,$(1)) $(RUN_FLAGS) \
@@ -159,13 +185,20 @@ endef
 $(foreach t,$(TESTS),$(eval $(call test_rule,$(t))))
 
 # Run every test, the float reference on the ERLE dumps, and summarize
-# Every binary is built before the first run, so that the runs start in list order
-# and the longest, at the head of the list, do not start last.
+# The head of the list is the longest run, so it starts as soon as its own binary is built
+# and takes one job. The other binaries are all built before their first run, so that
+# their runs start in list order. The rest waits for the head's binary, because the two
+# may share it.
 test:
 	@rm -rf $(RUN_BUILD)/logs $(RUN_BUILD)/dump $(RUN_BUILD)/dat
-	@mkdir -p $(RUN_BUILD)/dat
-	@$(call RUN_MAKE,$(RUN_BUILD)) $(patsubst $(BUILD)/%,$(RUN_BUILD)/%,$(RUN_BINARIES)) || true
-	@$(call RUN_MAKE,$(RUN_BUILD)) $(RUN_LOGS) || true
+	@mkdir -p $(RUN_BUILD)/dat $(RUN_BUILD)/logs
+	@{ $(HEAD_MAKE) $(HEAD_BINARY) || true; touch $(RUN_BUILD)/logs/.head_built; \
+		$(call RUN_MAKE,$(RUN_BUILD),1) $(HEAD_LOG) || true; } & \
+	$(if $(REST_PLAIN),$(call PLAIN_MAKE,$(REST_JOBS)) $(REST_PLAIN) || true;) \
+	$(if $(REST_BINARIES),$(call RUN_MAKE,$(RUN_BUILD),$(REST_JOBS)) $(REST_BINARIES) || true;) \
+	while [ ! -e $(RUN_BUILD)/logs/.head_built ]; do sleep 5; done; \
+	$(if $(REST_LOGS),$(call RUN_MAKE,$(RUN_BUILD),$(REST_JOBS)) $(REST_LOGS) || true;) \
+	wait
 	@$(PYTHON) dv/model/ipnlms_float.py --summary $(RUN_BUILD)/dump/erle_*.txt > $(RUN_BUILD)/logs/ipnlms_float.log 2>&1; \
 		echo "EXIT $$?" >> $(RUN_BUILD)/logs/ipnlms_float.log
 	@$(PYTHON) dv/model/cng_check.py $(RUN_BUILD)/dump/nlp_refit_*.txt > $(RUN_BUILD)/logs/cng_check.log 2>&1; \
@@ -174,11 +207,12 @@ test:
 
 # Measure line, branch and cover-point coverage over the test list
 # The runs of `make test COVERAGE=1` are reused while their binaries are current,
-# so CI simulates every test once.
+# so CI simulates every test once. The tests of COV_PLAIN run but add no data.
 coverage: COVERAGE := 1
 coverage:
 	@mkdir -p $(COV_BUILD)/dat
-	@$(call RUN_MAKE,$(COV_BUILD)) $(patsubst $(BUILD)/%,$(COV_BUILD)/%,$(RUN_BINARIES)) || true
+	@$(if $(PLAIN_BINARIES),$(PLAIN_MAKE) $(PLAIN_BINARIES) || true)
+	@$(call RUN_MAKE,$(COV_BUILD)) $(COV_BINARIES) || true
 	@$(call RUN_MAKE,$(COV_BUILD)) $(patsubst $(BUILD)/%,$(COV_BUILD)/%,$(TEST_LOGS)) || true
 	@rm -rf $(COV_BUILD)/annotate
 	@KNOWN_FAIL="$(KNOWN_FAIL)" scripts/summarize.sh $(COV_BUILD)/logs $(TESTS); tests=$$?; \

@@ -411,7 +411,7 @@ can leave the list. Three points are listed: ``c_processor_fit_lost``,
 ``c_meet_restart_against_new_fit`` and ``c_meet_clear_and_diverge``. The merged data and annotated sources are left in
 ``build/cov``.
 
-Every test runs once for both its verdict and its coverage.
+Every test except ``slot_2000`` runs once for both its verdict and its coverage.
 ``make test COVERAGE=1`` runs the test list on binaries built with
 ``--coverage-line --coverage-user`` in ``build/cov`` and writes one coverage
 file per run. ``make coverage`` then reuses those runs as long as their
@@ -421,8 +421,13 @@ only, so a test passes or fails the same with and without ``COVERAGE=1``.
 
 Instrumentation roughly doubles the CPU time of a run (23.5 s against 47.0 s
 for 40 frames of ``slot_2000``), but a single instrumented pass still costs less
-than a plain pass followed by a coverage pass, and ``slot_2000`` counts at
-its full 2,000 frames.
+than a plain pass followed by a coverage pass. ``slot_2000`` is the exception.
+It is listed in ``COV_PLAIN`` in the Makefile, so it runs on the plain
+shipped-size binary under ``COVERAGE=1`` as well and leaves no coverage file.
+Instrumented, it would take about twice its 949 s of CPU and would set the
+length of the whole CI run. The line, branch and cover-point figures are
+therefore taken over every other test of the list, which includes the three
+other shipped-size tests.
 
 Lines that no input can reach are excluded in ``dv/coverage/exclusions.vlt``.
 Every exclusion carries its reason there, and a line is excluded only when the
@@ -635,9 +640,11 @@ COVERAGE=1`` with ``make formal`` and ``make mutants`` alongside, then ``make
 coverage``, and fails when any of them fails. The test run uses the
 instrumented binaries, so every test is simulated once and ``make coverage``
 reads the coverage files that the test run left, as long as the binaries are
-current. The formal solver uses one core and the mutants half of the others,
-because the instrumented ``slot_2000`` runs alone on one core for most of the
-test step.
+current. ``slot_2000``, at the head of the list, runs on its plain binary and
+starts as soon as that binary is built, while the other binaries are built and
+their tests run on the remaining jobs. The formal solver uses one core and the
+mutants half of the others, because ``slot_2000`` holds one core for most of
+the test step.
 
 A test that fails for a known reason is listed in ``KNOWN_FAIL`` in the
 Makefile and in the known issues of the README. It still runs and its failing
