@@ -21,11 +21,13 @@ UNIT_CHECKERS := dv/checkers/mh_filt_sva.sv dv/checkers/mh_mem_sva.sv
 NLP_RTL := $(addprefix $(RTL_DIR)/,mh_ram_sp.v mh_nlp_path.v mh_nlp_refit_shape.v mh_nlp_refit_gain.v mh_nlp_refit_recip.v mh_nlp_refit_coef.v mh_nlp_refit.v mh_nlp.v)
 NLP_TB := dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv dv/unit/mh_nlp_tb.sv
 NLP_CHECKERS := $(sort $(wildcard dv/checkers/mh_nlp*_sva.sv))
+# Compile the Verilator library at -O3. Its assertion-control query runs for every bound
+# assertion in every cycle, and -O3 takes about 6% off the CPU time of slot_2000.
 SIM_OPT ?= -O2
 SIM_MODE ?= --binary
 SIM_ARGS ?=
 SIM_FLAGS := $(SIM_MODE) --timing --assert --x-initial unique --x-assign unique \
-	-Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=-O2 $(SIM_ARGS)
+	-Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=-O3 $(SIM_ARGS)
 RUN_FLAGS := +verilator+rand+reset+2
 COV_FLAGS :=
 COV_VLT = $(filter %.vlt,$(COV_FLAGS))
@@ -173,7 +175,6 @@ REST := $(wordlist 2,$(words $(TESTS)),$(TESTS))
 REST_LOGS := $(wordlist 2,$(words $(RUN_LOGS)),$(RUN_LOGS))
 REST_BINARIES := $(filter-out $(HEAD_BINARY),$(sort $(foreach t,$(REST),$(if $(call run_plain,$(t)),,$(call run_binary,$(t))))))
 REST_PLAIN := $(filter-out $(HEAD_BINARY),$(sort $(foreach t,$(REST),$(if $(call run_plain,$(t)),$(call run_binary,$(t))))))
-REST_JOBS := $(shell expr $(JOBS) - 1 \| 1)
 
 define test_rule
 $(BUILD)/logs/$(subst :,_,$(1)).log: $(call log_binary,$(1))
@@ -185,19 +186,19 @@ endef
 $(foreach t,$(TESTS),$(eval $(call test_rule,$(t))))
 
 # Run every test, the float reference on the ERLE dumps, and summarize
-# The head of the list is the longest run, so it starts as soon as its own binary is built
-# and takes one job. The other binaries are all built before their first run, so that
-# their runs start in list order. The rest waits for the head's binary, because the two
-# may share it.
+# The head of the list is the longest run, so it starts as soon as its own binary is built,
+# in one job beside the JOBS of the rest. The other binaries are all built before their
+# first run, so that their runs start in list order. The rest waits for the head's binary,
+# because the two may share it.
 test:
 	@rm -rf $(RUN_BUILD)/logs $(RUN_BUILD)/dump $(RUN_BUILD)/dat
 	@mkdir -p $(RUN_BUILD)/dat $(RUN_BUILD)/logs
 	@{ $(HEAD_MAKE) $(HEAD_BINARY) || true; touch $(RUN_BUILD)/logs/.head_built; \
 		$(call RUN_MAKE,$(RUN_BUILD),1) $(HEAD_LOG) || true; } & \
-	$(if $(REST_PLAIN),$(call PLAIN_MAKE,$(REST_JOBS)) $(REST_PLAIN) || true;) \
-	$(if $(REST_BINARIES),$(call RUN_MAKE,$(RUN_BUILD),$(REST_JOBS)) $(REST_BINARIES) || true;) \
+	$(if $(REST_PLAIN),$(PLAIN_MAKE) $(REST_PLAIN) || true;) \
+	$(if $(REST_BINARIES),$(call RUN_MAKE,$(RUN_BUILD)) $(REST_BINARIES) || true;) \
 	while [ ! -e $(RUN_BUILD)/logs/.head_built ]; do sleep 5; done; \
-	$(if $(REST_LOGS),$(call RUN_MAKE,$(RUN_BUILD),$(REST_JOBS)) $(REST_LOGS) || true;) \
+	$(if $(REST_LOGS),$(call RUN_MAKE,$(RUN_BUILD)) $(REST_LOGS) || true;) \
 	wait
 	@$(PYTHON) dv/model/ipnlms_float.py --summary $(RUN_BUILD)/dump/erle_*.txt > $(RUN_BUILD)/logs/ipnlms_float.log 2>&1; \
 		echo "EXIT $$?" >> $(RUN_BUILD)/logs/ipnlms_float.log

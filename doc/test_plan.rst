@@ -641,8 +641,8 @@ coverage``, and fails when any of them fails. The test run uses the
 instrumented binaries, so every test is simulated once and ``make coverage``
 reads the coverage files that the test run left, as long as the binaries are
 current. ``slot_2000``, at the head of the list, runs on its plain binary and
-starts as soon as that binary is built, while the other binaries are built and
-their tests run on the remaining jobs. The formal solver uses one core and the
+starts as soon as that binary is built, in one job of its own beside the other
+builds and tests. The formal solver uses one core and the
 mutants half of the others, because ``slot_2000`` holds one core for most of
 the test step.
 

@@ -81,7 +81,7 @@ if [ "${1:-}" = --one ]; then
         fi
       done
       makefile=$(ls "$folder"/V*.mk | grep -v _classes.mk)
-      make -C "$folder" -f "${makefile##*/}" -j 2 OPT_FAST="$opt" OPT_GLOBAL=-O2 sim >> "$dir/build.log" 2>&1 \
+      make -C "$folder" -f "${makefile##*/}" -j 2 OPT_FAST="$opt" OPT_GLOBAL=-O3 sim >> "$dir/build.log" 2>&1 \
         && built=true
     fi
   elif build "$dir" "$target" > "$dir/build.log" 2>&1; then
