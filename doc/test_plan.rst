@@ -392,8 +392,9 @@ leaves the table.
 The mutants that share a parameter set also share one build of the unmutated
 RTL, made at the start with every generated C++ file compiled on its own. Each
 mutant is still verilated from its own copy of the RTL, and only the generated
-files that differ from that base build are compiled again, which is usually one
-file of the design.
+files that differ from that base build are compiled again. That is usually one
+or two files of the design, and every file when the mutant changes the model's
+header.
 
 Coverage
 --------
