@@ -460,6 +460,13 @@ kill is proved equivalent with eqy instead, from a script in ``dv/mutants``
 named after its row, and is then not simulated. At most two rows are waived,
 each with its reason in ``dv/mutants/waivers.txt``.
 
+The mutants that share a parameter set also share one build of the unmutated
+RTL, made at the start with every generated C++ file compiled on its own. Each
+mutant is still verilated from its own copy of the RTL, and only the generated
+files that differ from that base build are compiled again. That is usually one
+or two files of the design, and every file when the mutant changes the model's
+header.
+
 Coverage
 --------
 
@@ -475,7 +482,7 @@ names it as a known miss, and notes it when a run does reach it, so that it
 can leave the list. The list is empty at present. The merged data and
 annotated sources are left in ``build/cov``.
 
-Every test runs once for both its verdict and its coverage.
+Every test except ``slot_2000`` runs once for both its verdict and its coverage.
 ``make test COVERAGE=1`` runs the test list on binaries built with
 ``--coverage-line --coverage-user`` in ``build/cov`` and writes one coverage
 file per run. ``make coverage`` then reuses those runs as long as their
@@ -485,8 +492,13 @@ only, so a test passes or fails the same with and without ``COVERAGE=1``.
 
 Instrumentation roughly doubles the CPU time of a run (23.5 s against 47.0 s
 for 40 frames of ``slot_2000``), but a single instrumented pass still costs less
-than a plain pass followed by a coverage pass, and ``slot_2000`` counts at
-its full 2,000 frames.
+than a plain pass followed by a coverage pass. ``slot_2000`` is the exception.
+It is listed in ``COV_PLAIN`` in the Makefile, so it runs on the plain
+shipped-size binary under ``COVERAGE=1`` as well and leaves no coverage file.
+Instrumented, it would take about twice its 949 s of CPU and would set the
+length of the whole CI run. The line, branch and cover-point figures are
+therefore taken over every other test of the list, which includes the three
+other shipped-size tests.
 
 Lines that no input can reach are excluded in ``dv/coverage/exclusions.vlt``.
 Every exclusion carries its reason there, and a line is excluded only when the
@@ -727,9 +739,11 @@ COVERAGE=1`` with ``make formal`` and ``make mutants`` alongside, then ``make
 coverage``, and fails when any of them fails. The test run uses the
 instrumented binaries, so every test is simulated once and ``make coverage``
 reads the coverage files that the test run left, as long as the binaries are
-current. The formal solver uses one core and the mutants half of the others,
-because the instrumented ``slot_2000`` runs alone on one core for most of the
-test step.
+current. ``slot_2000``, at the head of the list, runs on its plain binary and
+starts as soon as that binary is built, in one job of its own beside the other
+builds and tests. The formal solver uses one core and the
+mutants half of the others, because ``slot_2000`` holds one core for most of
+the test step.
 
 A test that fails for a known reason is listed in ``KNOWN_FAIL`` in the
 Makefile and among the known issues. It still runs and its failing
