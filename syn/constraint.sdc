@@ -51,16 +51,31 @@ foreach port [all_outputs] {
   }
 }
 
+# Pick the flop that the port budgets are measured from
+# Once the clock is propagated, every port budget starts from the clock at this
+# flop instead of the ideal edge, because the clock tree of the block is
+# balanced. The flops of the neighbouring units and of the integrator then see
+# the same clock as the flops of the top, so the two halves of a path between
+# units still add up to the period. Any flop serves, and the first by name is
+# taken so that runs repeat.
+set register_clock_pins {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend register_clock_pins [get_full_name $pin]
+}
+set reference_pin [get_pins [lindex [lsort $register_clock_pins] 0]]
+
 # Apply a delay to a group only when the top has such ports
 proc group_input_delay { min_max delay ports } {
+  global reference_pin
   if { [llength $ports] > 0 } {
-    set_input_delay -clock clk $min_max $delay $ports
+    set_input_delay -clock clk -reference_pin $reference_pin $min_max $delay $ports
   }
 }
 
 proc group_output_delay { min_max delay ports } {
+  global reference_pin
   if { [llength $ports] > 0 } {
-    set_output_delay -clock clk $min_max $delay $ports
+    set_output_delay -clock clk -reference_pin $reference_pin $min_max $delay $ports
   }
 }
 
