@@ -97,9 +97,31 @@ def failures(figures, slacks):
     return found
 
 
+def size_name(parameters):
+    if parameters == "default":
+        return "shipped"
+    words = parameters.split()
+    names = {"NUM_CHANNELS": "channels", "MAX_TAPS": "taps", "SLOT_FIRST": "first slot",
+             "SLOT_PITCH": "slot pitch"}
+    return ", ".join(f"{value} {names.get(name, name)}" for name, value in zip(words[::2], words[1::2]))
+
+
+def markdown_row(figures, slacks):
+    nets = int(figures["signal_nets"])
+    routed = nets - int(figures["unrouted_nets"])
+    timing = [f"{slacks[(corner, check)][0]:+,.0f} ps" for corner in CORNERS for check in CHECKS]
+    cells = [figures["design"], size_name(figures["parameters"]), f"{int(figures['cells']):,}",
+             figures["macros"], f"{float(figures['area_um2']):,.0f} um2",
+             f"{float(figures['utilization_percent']):.1f}%", *timing, f"{routed:,} of {nets:,}",
+             f"{figures['drc']:,}"]
+    return "| " + " | ".join(cells) + " |"
+
+
 def main():
     parser = argparse.ArgumentParser(description="Summarize Mahina-LEC layout runs")
     parser.add_argument("runs", nargs="+", help="flow build folders, one per layout run")
+    parser.add_argument("--markdown", action="store_true",
+                        help="also print each run as a row of the layout table in the README")
     args = parser.parse_args()
 
     rows = []
@@ -128,6 +150,11 @@ def main():
               f"{float(figures['utilization_percent']):>6.1f} {timing} "
               f"{figures['signal_nets']:>7} {figures['unrouted_nets']:>8} {figures['drc']:>5}")
     print()
+
+    if args.markdown:
+        for figures, slacks, _ in rows:
+            print(markdown_row(figures, slacks))
+        print()
 
     for figures, _, found in rows:
         for line in found:

@@ -107,8 +107,10 @@ foreach name $::env(CORNERS) {
   }
 }
 
-# Append the worst paths and the constraint check
+# Append the clock latency, the worst paths and the constraint check
 foreach name $::env(CORNERS) {
+  report_line "\nClock latency at corner $name"
+  report_clock_latency -scenes $name >> $report_file
   report_line "\nWorst setup path at corner $name"
   report_checks -path_delay max -corner $name -fields {fanout cap slew} -digits 1 >> $report_file
   report_line "\nWorst hold path at corner $name"
