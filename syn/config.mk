@@ -76,10 +76,11 @@ export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
 # Pack the macros of mh_mem at the shipped size
-# At 40 percent the macro placer spread its 32 macros over a core 522 um wide,
-# and the clock tree took about 1.15 ns to reach them. Two facing rows at 65
-# percent keep every macro clock pin on one channel. Other sizes keep the
-# defaults, because the rows are sized for 32 macros.
+# At 40 percent the macro placer spread the 32 macros over a core 522 um wide,
+# and the clock reached some flops 650 ps after the macros at the slow corner.
+# Two facing rows at 65 percent keep every macro clock pin on one channel and
+# cut that skew. Other sizes keep the defaults, because the core shape is
+# chosen for 32 macros.
 ifeq ($(UNIT)$(NUM_CHANNELS)$(MAX_TAPS),mh_mem)
 export CORE_UTILIZATION = 65
 export CORE_ASPECT_RATIO = 0.8
