@@ -321,3 +321,35 @@ autocorrelation per channel in its own RAM.
        is 249 cycles.
      - Bound checkers of ``mh_nlp``, ``mh_nlp_refit`` and the reciprocal port
        of ``mh_norm`` in every top-level run
+
+Misadjustment under near-end noise
+----------------------------------
+
+This fault was found by ``dtd_fresh_delay`` once the settling count of T9 was
+in place. Its fix added the fine step to the detector and ``mh_norm``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - At MU = 0.25 the coefficients keep a misadjustment of about
+       mu/(2-mu) of the near-end noise power. With the noise 30 dB below
+       the far end at ERL 6 dB, the narrowband channel of
+       ``dtd_fresh_delay`` read 29.3 dB in its lowest 10 ms window after
+       1 s (mean 31.7 dB), with no double talk and model and RTL in
+       agreement.
+     - Minor
+     - Once the tracking ERLE has not risen by more than FINE_RISE for
+       FINE_STEP.TIME tracking samples, the step drops to MU_FINE
+       (three eighths of MU at reset) until a clear, divergence or
+       echo-path change. The raised step wins over it.
+     - ``dtd_fresh_delay`` reaches 30.6 and 30.4 dB in the lowest window
+       after 1 s at that noise level. ``dtd_fine`` reads ``CH_STATE.FINE``
+       exactly through a clear, an echo-path change and a disabled fine
+       step, and ``ipnlms_float`` follows the step of every sample.
