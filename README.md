@@ -70,6 +70,11 @@ reaches every unit, and collects the events and statistics.
   hangover, ERL and ERLE tracking, echo-path-change detection with a raised
   step, and a coefficient clear on divergence. A restarted channel counts its
   ERLE toward training only once its tracking powers have settled.
+- A fine step once the channel has converged. When the tracking ERLE has not
+  risen by more than `FINE_RISE` for `FINE_STEP.TIME` tracking samples, the
+  step drops to `MU_FINE`, which lowers the misadjustment that near-end noise
+  leaves in the coefficients. A clear, a divergence or an echo-path change
+  returns the channel to the full step.
 - Answer-tone detection on Rin and Sin by Goertzel filters, with phase-reversal
   detection, which switches off the nonlinear processor or the whole canceller.
 - Nonlinear processor with attenuation ramps and crossfades, background
@@ -129,7 +134,9 @@ needs Icarus Verilog.
 `.ci/run`, which installs the Python packages and runs `make lint elab`, then
 `make test COVERAGE=1` (the tests on instrumented binaries, so that every test
 is simulated once) with `make formal` and `make mutants` alongside, then
-`make coverage` on the runs that the tests left. Tests listed in `KNOWN_FAIL`
+`make coverage` on the runs that the tests left. `slot_2000` is listed in
+`COV_PLAIN` and runs on its plain binary there, because instrumentation about
+doubles its 904 s of CPU, so it adds no coverage data. Tests listed in `KNOWN_FAIL`
 and cover points listed in `KNOWN_UNHIT` in the Makefile still run and are
 printed, and they stand in the known issues below.
 
@@ -139,23 +146,24 @@ printed, and they stand in the known issues below.
 | --- | --- | --- | --- |
 | Slot variation over 2,000 frames of mixed traffic, shipped size | 0 cycles | 0 cycles over 168,035 delivered beats (357,958 compared, 157 dropped, 1,296 late) | `make test` (`slot_2000`) |
 | Frame load, 32 wideband channels | 36,000 cycles | 33,976 cycles | `make test` (`frame_load_wb`) |
-| ERLE after 1 s, white noise, ERL 6 to 20 dB, up to 40 ms delay | 30 dB | 34.3 to 41.4 dB (lowest 10 ms window after 1 s, four channels) | `make test` (`erle`) |
+| ERLE after 1 s, white noise, ERL 6 to 20 dB, up to 40 ms delay | 30 dB | 34.7 to 41.4 dB (lowest 10 ms window after 1 s, four channels) | `make test` (`erle`) |
 | Fixed point against floating-point IPNLMS, every 10 ms window | within 1 dB | 0.61 dB largest difference | `make test` (`erle`, `ipnlms_float`) |
 | Comfort-noise level against the near-end background, ERL 6 dB, far-end spurts | within 2 dB | -0.47 to +0.71 dB (two narrowband and two wideband channels) | `make test` (`cng_level`) |
 | Comfort-noise shape, lags 1 and 2 against the background | within 0.1 | 0.085 largest difference (seed 1), 0.075 on seeds 2 to 4 | `make test` (`cng_level`) |
 | Refit end after the closing record | 1,000 cycles | at most 249 cycles by construction, 243 to 244 measured | `make test` (`nlp`, `refit`) |
-| Channels enabled ahead of a 40 ms echo, ERL 6 dB, noise 50 dB below the far end | 30 dB after 1 s | 37.7 and 38.7 dB lowest 10 ms window after 1 s, 30 dB first reached at 420 to 530 ms | `make test` (`dtd_fresh_delay`) |
-| The same with noise 30 dB below the far end | 30 dB after 1 s | 29.3 and 30.9 dB lowest window (mean 31.7 and 31.9 dB), 30 dB first reached at 540 and 650 ms | `make test` (`dtd_fresh_delay`) |
-| Pulse-train far end (voiced speech), ERLE in the last 100 ms | converges | 44.2 to 48.0 dB | `make test` (`pulse_far_end`) |
+| Channels enabled ahead of a 40 ms echo, ERL 6 dB, noise 50 dB below the far end | 30 dB after 1 s | 37.7 and 37.7 dB lowest 10 ms window after 1 s, 30 dB first reached at 420 to 530 ms | `make test` (`dtd_fresh_delay`) |
+| The same with noise 30 dB below the far end | 30 dB after 1 s | 30.6 and 30.4 dB lowest window (mean 32.5 and 32.2 dB), 30 dB first reached at 540 and 700 ms | `make test` (`dtd_fresh_delay`) |
+| Pulse-train far end (voiced speech), ERLE in the last 100 ms | converges | 44.8 to 48.0 dB | `make test` (`pulse_far_end`) |
+| Fine step at the mid size, noise 30 dB below the far end | | set 370 ms (narrowband) and 248 ms (wideband) after enable, and 314 ms after a clear | `make test` (`dtd_fine`) |
 | Echo-path jump, time to 20 dB ERLE with the raised step and with MU alone | | 80 and 320 ms narrowband, 50 and 330 ms wideband | `make test` (`dtd_epc`) |
 | Echo-path jump during double talk, time to 20 dB after the double talk | | 70 ms narrowband, 50 ms wideband, no tap written while frozen | `make test` (`dtd_echo_jump`) |
 | False double talk in the first far-end burst after a loud near end, ERL 6 dB | | 64.8 ms (467 samples flagged) | `make test` (`dtd_clipped_silent_far`) |
-| `make test` on 8 cores | 10 minutes | Not measured on an idle machine. `slot_2000` alone took 949 s of CPU without instrumentation | `make test` |
-| Whole CI run on 2 cores | 60 minutes | Not finished. Stopped after 89 minutes and 6,158 s of CPU, with the builds and 29 of 50 runs done, on a machine with a load average of 16 to 28 | `taskset -c 0,1 bash .ci/run` |
+| `make test` on 8 cores | 10 minutes | 24.4 minutes on 6 free cores with a CI run on the other two, 57 passed. `slot_2000` alone took 1,241 s (1,123 s of CPU) | `make test` |
+| Whole CI run on 2 cores | 60 minutes | Not finished. After 99 minutes lint, elab, formal and the mutant table had passed and 24 of 57 test runs had passed, with the other six cores loaded by builds and layout runs | `taskset -c 0,1 bash .ci/run` |
 | Mutants | every row killed or proved | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 left the table (its line was rewritten), of 31 rows | `make mutants` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
-| RTL line and branch coverage | 90% | 99.4% lines (784 of 789), 98.0% branches (902 of 920), over every test except `slot_2000`, whose instrumented run was stopped on a loaded machine. The exclusions and their reasons are in the test plan | `make coverage` |
-| Cover points of the test plan | every point hit | 72 of 75 hit over the same runs. The three others are listed in `KNOWN_UNHIT` | `make coverage` |
+| RTL line and branch coverage | 90% | 99.4% lines (784 of 789), 98.0% branches (902 of 920), over every test except `slot_2000`, measured before the fine step and the four newest tests and not measured again since. The exclusions and their reasons are in the test plan | `make coverage` |
+| Cover points of the test plan | every point hit | 82 points. 72 of the first 75 were hit over the runs above. The other three, the four meeting points and the three fine-step points were each seen hit in an instrumented run of `cng_restart`, `clear_against_diverge`, `meet_channel` or `dtd_fine`. A full `make coverage` has not been run on this tree | `make coverage` |
 | Cells and RAM macros, full size | | 252,902 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
 | Worst setup slack at the slow corner, before placement | 0 ps or more | +207 ps from `rst_n` to `s_apb_prdata`, through the unbuffered `rst_n` net (fanout 269), and +1,073 ps from a register or macro | `make synth` |
 | Netlist at 2 channels of 8 taps, `basic` against the reference model | passes | passes, 30 beats compared, 0 slot variation | `make gate` |
@@ -197,45 +205,61 @@ size.
 | Unit | Size | Cells | Macros | Area | Utilization | WC setup | WC hold | BC setup | BC hold | Routed nets | DRC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | mh_filt | shipped | 25,855 | 0 | 3,411 um2 | 42.6% | +726 ps | +53 ps | +1,078 ps | +23 ps | 25,941 of 25,941 | 0 |
+| mh_frame | 16 channels | 25,907 | 0 | 3,689 um2 | 41.7% | +297 ps | +95 ps | +803 ps | +46 ps | 25,821 of 25,821 | 0 |
+| mh_tone | shipped | 27,475 | 1 | 4,281 um2 | 42.6% | +169 ps | +79 ps | +356 ps | +18 ps | 27,725 of 27,725 | 0 |
 
 ## Known issues
 
-This is not yet a release: the layout of four units has not been run, and the
+This is not yet a release: five units have not passed layout, and the
 items below are open.
 
-- `dtd_fresh_delay@erle` fails and is listed in `KNOWN_FAIL`. With near-end
-  noise 30 dB below the far end (20 dB above the ERLE target's noise level),
-  the narrowband channel dips to 29.3 dB in one 10 ms window after 1 s (mean
-  31.7 dB). No double talk occurs and model and RTL agree, so the adaptation
-  noise at the reset step size sets this floor. The channels at the target's
-  noise level pass with 37.7 and 38.7 dB.
-- `make test` misses the ten-minute aim, because `slot_2000` alone took 949 s
-  of CPU on one thread for its 2,000 frames, and about twice that on
-  instrumented binaries. Two Verilator threads cost about four times the CPU on
-  a loaded machine, so they are not used.
-- `.ci/run` on 2 cores exceeds 60 minutes, because the Verilator builds (about
-  230 s of CPU each for 10 test binaries and the mutants) and the instrumented
-  runs dominate.
-- Only mh_filt has passed layout. mh_mem missed on its first attempt (-399 ps
-  setup at WC after clock-tree synthesis, 111 hold violations), because the
-  clock insertion delay of about 1.15 ns across its 32 macros comes out of port
-  budgets measured from the ideal clock edge. mh_norm (shipped size) and
-  mh_frame (16 channels) were still being routed when these figures were
-  taken, and mh_dtd, mh_tone, mh_nlp and mh_regs have not been laid out. Paths
-  that pass straight through a unit (`rec_ready` to `rec_taken` in mh_filt)
-  are false paths in the unit runs and are timed only by `make synth`.
-- Three cover points of the test plan are listed in `KNOWN_UNHIT`, because no
-  test reaches them: a processor channel losing its fit
-  (`c_processor_fit_lost`), a restart while a new fit waits for its strobe
-  (`c_meet_restart_against_new_fit`) and a clearing pass that finds both a
-  register clear and a divergence clear pending (`c_meet_clear_and_diverge`).
-- The coverage figures leave out `slot_2000`, because its instrumented run was
-  stopped on a loaded machine.
+- `make test` misses the ten-minute aim. It took 24.4 minutes on six cores,
+  and `slot_2000` alone needs about 1,100 s of CPU on one thread. A profile of
+  it puts about 27% in Verilator's assertion-control queries (two per bound
+  assertion per cycle), 19% in the bound checkers, 10% in the RTL and 1.5% in
+  the testbench classes. Two Verilator threads cost about four times the CPU,
+  so they are not used.
+- `.ci/run` on 2 cores exceeds 60 minutes. After the mutants moved to shared
+  base builds and `slot_2000` to its plain binary, the ten instrumented builds
+  (439 s of CPU for the shipped size and 300 s for mid) and the instrumented
+  runs at the erle size (`erle` 694 s, `cng_level` 495 s, `pulse_far_end`
+  291 s) dominate, beside `make formal` at 445 s.
+- Layout has passed for mh_filt, mh_tone and mh_frame (16 channels), which
+  were timed with port budgets from the ideal clock edge. mh_mem missed on its
+  first attempt (-399 ps setup at WC after clock-tree synthesis, 111 hold
+  violations), because its flops were clocked up to 1.26 ns after the edge and
+  650 ps after its macros, while the port budgets started at the ideal edge.
+  The second attempt measures every port budget from the clock at a flop of
+  the unit and places the macros in two facing rows. It reached global routing
+  with +7.6 ps setup and +4.1 ps hold at WC, and +500 ps setup and -4.2 ps hold
+  (one endpoint) at BC, with global-route parasitics. Its detailed routing
+  needs about 8 GB and had not finished when these figures were taken. mh_nlp
+  (+7.6 ps setup and +3.7 ps hold at WC after global routing) and mh_norm
+  (+170 ps setup and +27.6 ps hold after clock-tree synthesis, RTL before the
+  fine step) had not finished either, and mh_dtd and mh_regs have not been laid
+  out. Paths that pass straight through a unit (`rec_ready` to `rec_taken` in
+  mh_filt) are false paths in the unit runs and are timed only by `make synth`.
+- The synthesis figures are from the RTL before the fine step, which adds two
+  registers to mh_regs, two context fields to mh_dtd and a step choice to
+  mh_norm.
 
 ## Limitations
 
 These weaknesses were found and are not fixed.
 
+- `dtd_fresh_delay` passes by only 0.4 and 0.6 dB at noise 30 dB below the far
+  end, and by 0.2 to 0.3 dB on seed 2, which is not in the test list. The fine
+  step starts only when the noise-capped tracking ERLE levels off, at about 550
+  to 700 ms, so the lower misadjustment has not fully settled by 1 s.
+- A quiet channel gets the fine step late, because the tracking ERLE rises no
+  faster than its error power forgets (about 4.3 dB per 2^TRACK tracking
+  samples), and the flag can clear and set again while that ERLE creeps up. A
+  small echo-path change that is not declared is tracked at the fine step.
+- `mh_tone_path` and `mh_nlp_refit` each multiply 25 by 25 bits in one
+  pipeline stage, which is wider than the one 24x16 multiply per stage that the
+  rest of the block keeps to. Synthesis shows positive slack for both.
+- No parameter set of the test list has a channel count that is not a power of
+  two.
 - A loud near end keeps the detector's smoothed Sin power high, so the first
   far-end burst after it sees about 65 ms of false double talk at ERL 6 dB.
 - At the full tail lengths `dtd_fresh_delay` does not reproduce the training
@@ -251,6 +275,8 @@ These weaknesses were found and are not fixed.
   comfort noise, from the bias of 80-sample block estimates, so `cng_level`
   keeps a small margin to its limit of 0.1.
 - `STATUS.ENGINE_BUSY` and `FRAME_LOAD` are range-checked, not predicted.
+- `slot_2000` writes neither `FINE_STEP` nor `FINE_RISE`, to keep its seeded
+  sequence. `random_traffic` writes both.
 - At the shipped size every TUSER channel number is a legal channel, so
   `slot_2000` carries unexpected entries but no beat for an illegal channel.
 - The reflection-coefficient guard of the refit is reached only by the refit's
