@@ -159,7 +159,7 @@ printed, and they stand in the known issues below.
 | Echo-path jump during double talk, time to 20 dB after the double talk | | 70 ms narrowband, 50 ms wideband, no tap written while frozen | `make test` (`dtd_echo_jump`) |
 | False double talk in the first far-end burst after a loud near end, ERL 6 dB | | 64.8 ms (467 samples flagged) | `make test` (`dtd_clipped_silent_far`) |
 | `make test` on 8 cores | 10 minutes | 24.4 minutes on 6 free cores with a CI run on the other two, 57 passed. `slot_2000` alone took 1,241 s (1,123 s of CPU) | `make test` |
-| Whole CI run on 2 cores | 60 minutes | Not finished. After 99 minutes lint, elab, formal and the mutant table had passed and 24 of 57 test runs had passed, with the other six cores loaded by builds and layout runs | `taskset -c 0,1 bash .ci/run` |
+| Whole CI run on 2 cores | 60 minutes | Not finished. After 99 minutes lint, elab, formal and the mutant table had passed and 13 of 55 simulations had passed, with the other six cores loaded by builds and layout runs | `taskset -c 0,1 bash .ci/run` |
 | Mutants | every row killed or proved | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 left the table (its line was rewritten), of 31 rows | `make mutants` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
 | RTL line and branch coverage | 90% | 99.4% lines (784 of 789), 98.0% branches (902 of 920), over every test except `slot_2000`, measured before the fine step and the four newest tests and not measured again since. The exclusions and their reasons are in the test plan | `make coverage` |
