@@ -66,9 +66,12 @@ First review
      - A clear only sets clear-pending. It is performed by the first pass that
        is neither disabled nor frozen. Precedence is disable, freeze, clear,
        adapt.
-     - ``clear_while_frozen``, and the tap-write invariant checker in every
-       top-level run. ``dtd_echo_jump`` for the echo-path jump during double
-       talk and ``tone_release`` for a commanded clear during a tone disable.
+     - ``clear_while_frozen`` and ``clear_against_diverge`` hold a
+       ``CH_CLEAR`` under ``CH_FREEZE``, ``dtd_diverge`` holds a divergence
+       clear under ``CH_FREEZE``, and ``tone_release`` holds a ``CH_CLEAR``
+       through a tone disable. The tap-write invariant checker runs in every
+       top-level run. No test requests a clear during confirmed double
+       talk, which freezes the pass by the same rule as ``CH_FREEZE``.
    * - R6
      - Background level measured while residual echo is present reads about
        14 dB high, so comfort noise is too loud.
@@ -99,8 +102,8 @@ First review
      - Adaptation freezes while the far end is inactive, the double-talk flag
        is clear and every tracker holds, and the correlation test confirms an
        echo estimate with no power.
-     - ``clipped_near_silent_far`` checks that the channel is frozen and
-       writes no coefficient. ``dtd_clipped_silent_far`` checks that no
+     - ``clipped_near_silent_far`` checks that the passes hold and that
+       ``CH_L1`` does not move. ``dtd_clipped_silent_far`` checks that no
        double talk, EPC or divergence is declared under the clipping.
    * - R10
      - At an ERL of 20 dB the conventional ERLE is capped near 30 dB by the
@@ -140,16 +143,16 @@ Second review
      - Serious
      - The step uses the true x'Gx, formed from E(n) and the pass sum of
        ``|h| x^2``. The floating-point reference uses the same equations.
-     - ``pulse_far_end`` converges on a pulse-train far end. ``erle`` holds
-       the fixed point within 1 dB of the floating-point IPNLMS, which uses
-       the same equations.
+     - ``pulse_far_end`` converges on a pulse-train far end.
+       ``ipnlms_float`` holds the fixed point of ``erle`` within 1 dB of the
+       floating-point IPNLMS, which uses the same equations.
    * - S2
      - A 10 ms block with a single qualifying sample gives an unstable or flat
        comfort-noise filter.
      - Serious
-     - Lag products count only when both samples qualify. A minimum count of
-       qualifying samples and a reflection-coefficient guard keep the previous
-       fit.
+     - Lag products count only when both samples qualify. A block below the
+       minimum count of qualifying samples keeps the previous fit, and a
+       reflection-coefficient guard gives a flat filter (see T4).
      - ``nlp`` (blocks below MIN_QUALIFY), ``refit`` (fails unless the guard
        trips at order 1 or 2 and at one of orders 3 to 6),
        ``cng_tone_background`` (an ill-conditioned tone background stays
@@ -221,8 +224,9 @@ top level, and T9 in a later detector test.
      - ``nlp`` checks that ``nlp_busy`` is high from the cycle after
        ``rec_taken`` and low within 200 cycles of the last record. In
        ``make formal`` a cover reaches a first idle cycle that waited for
-       ``nlp_busy``, and the progress proof holds with ``nlp_busy`` driven
-       freely.
+       ``nlp_busy``. The slot, write and bank proofs hold with ``nlp_busy``
+       driven freely, and the progress proof with runs of ``nlp_busy`` of up
+       to 4 cycles.
    * - T4
      - A background that falls to silence, or a block rejected by the guard,
        keeps the old comfort-noise level.
@@ -244,7 +248,8 @@ top level, and T9 in a later detector test.
        pulse, which stalls the channel's next pass and the frame.
      - Minor
      - Every tail unit pulses done and stat once for every record.
-     - Bound checkers of ``mh_dtd``, ``mh_tone`` and ``mh_nlp`` in every run
+     - Bound checkers of ``mh_dtd``, ``mh_tone`` and ``mh_nlp`` in every
+       top-level run, and of ``mh_nlp`` in the processor bench
    * - T7
      - After a clear, the echo estimate is zero, so the correlation test
        confirms every Geigel hit. At an ERL of 6 to 8 dB the echo alone hits,

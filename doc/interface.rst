@@ -1930,8 +1930,8 @@ Requests that meet
      - The record uses the previous fit. The new fit is used from the channel's
        first record after the next accepted strobe.
    * - Restart of a channel against a finished refit not yet in use
-     - The restart wins. The channel is fresh and sends silence until its next
-       successful refit.
+     - The restart wins. The channel is fresh, and its gate stays open until
+       its next successful refit.
 
 Unit interfaces
 ---------------

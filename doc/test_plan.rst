@@ -68,7 +68,7 @@ Parameter sets
      - 64
      - 32
      - 64
-     - 7,000
+     - 7,000 (3,500 or 4,000 in the long runs)
      - Protocol, error and reset tests
    * - small
      - 2
@@ -82,7 +82,7 @@ Parameter sets
      - 1024
      - 64
      - 16
-     - 4,000
+     - 4,000 (3,500 in ``cng_level``)
      - Convergence and the floating-point comparison
 
 The ERLE runs use four channels, a short slot table and a strobe period fitted
@@ -103,7 +103,7 @@ with 2 channels of 8 taps (``unitsmall``), and the refit bench with 32 channels
 (``unitrefit``). The set ``model`` is the reference model's self-test, which
 uses no RTL.
 
-The detector and tone tests run at the mid set with three to six channels
+The detector and tone tests run at the mid set with two to eight channels
 enabled, so that the strobe period can be cut to 3,500 or 4,000 cycles and a
 second of channel time stays within about two minutes. The tone tests use the
 reset tone settings, with 10 ms blocks, and the mid tail of 4 ms.
@@ -122,146 +122,194 @@ Tests
    * - ``selftest``
      - model
      - Reference model against vectors from an independent implementation of
-       the specification's arithmetic, among them a detector trace with a
-       TIME of 8 samples in which the fine flag comes and goes, and the
-       fine-step rule against cases worked by hand: a rise, a flat run to TIME, a fall, records that are
-       missing or not tracking, a rise of exactly RISE, restarts by a clearing
-       pass, a divergence and an echo-path change, and ``mu_eff`` in the step
-       scalars with ``MU_FINE`` below, equal to and above MU and under a
-       raised step
+       the specification's arithmetic, among them a detector trace with a TIME
+       of 8 samples in which the fine flag comes and goes, and the fine-step
+       rule against cases worked by hand: a rise, a flat run to TIME, a fall,
+       records that are missing or not tracking, a rise of exactly RISE,
+       restarts by a clearing pass, a divergence and an echo-path change, and
+       ``mu_eff`` in the step scalars with ``MU_FINE`` below, equal to and
+       above MU and under a raised step
    * - ``filt_mem``
-     - unit
+     - unit, unitsmall
      - Pass arithmetic, modes, saturation, fill masking and memory bus timing,
        at 1,024 and 8 taps
    * - ``basic``
      - mid, ship
-     - Narrowband and wideband channels, every beat and register
+     - Reset values of every register, then a narrowband, a wideband, a frozen
+       and a bypassed channel for six frames with every beat and register read
+       compared, and the totals of Sout and Rout beats and the error counters
+       at the end
    * - ``random_traffic``
      - mid
-     - Random modes, stalls, register writes at T0-1 and T0, missing,
-       duplicate and illegal beats, commanded clears
+     - Random modes, freezes and bypasses, random and long stalls, register
+       writes at random cycles and in T0-1 and T0, missing, duplicate, illegal
+       and unexpected beats, commanded clears and W1C writes of the flags. The
+       stalls must drop at least one sample
    * - ``reset_mid_traffic``
      - mid
-     - Reset during a pass, during a stalled output beat and in the strobe
-       cycle, quiet ports during reset, an access on every port in the first
-       cycle after it
+     - Reset during a pass, during a stalled output beat and from the cycle in
+       which ``frame_strobe`` is high, each once, with a beat on each input and
+       an APB access waiting through the reset. Both beats and the access
+       complete in the first cycle after reset and a second access two cycles
+       later. ``MU`` reads its reset value or the value written in that first
+       cycle, ``FRAME_COUNT`` and ``CH_STATE`` read zero, and traffic resumes.
+       The bound checkers hold the ports quiet during reset
    * - ``strobe_edge_beats``
      - mid
-     - Beats in the cycle before T0 and in T0 of an accepted strobe, and a
-       duplicate that straddles the swap
+     - Beats of one entry in T0-1 and in T0 of an accepted strobe, which go to
+       different capture halves and count no overrun, and two Sin beats of one
+       entry in T0 and T0 + 1, which count one overrun and of which the later
+       is kept. Each beat is found in the output of its own frame
    * - ``enable_disable``
      - mid
-     - Late enable, disable and wideband to narrowband in mid-traffic
+     - A late enable, a wideband channel enabled by writes in mid-frame, a
+       disable and a later enable again, and a wideband channel turned
+       narrowband, with writes in mid-frame, in T0-1 and in T0. Every frame
+       sends exactly the beats of its configuration, with no missing sample or
+       protocol error
    * - ``port_errors``
      - mid
-     - Exact counters, flags and interrupts for port errors, W1C against a set
+     - Exact counters, flags and interrupts for missing, duplicate, illegal and
+       unexpected beats, the later duplicate kept, W1C of some bits and of
+       none, ``irq`` against ``IRQ_ENABLE``, and a W1C in the cycle of a set
+       (lost) and one cycle later (wins)
    * - ``event_timing``
      - mid
-     - Each counter, channel flag and ``IRQ_STATUS`` bit read in the cycle
-       before, the cycle of and the cycle after its update, for accepted and
-       ignored strobes, illegal channels, duplicate beats, missing samples,
-       unexpected entries, drops and late Sout and Rout handshakes. Detector
-       settings that declare EPC and divergence on random traffic, and 2-sample
-       tone blocks on channels whose ``CH_TONE_ENABLE`` bit toggles, then post
-       detector and tone events at every strobe, and ``EPC_COUNT``,
-       ``DIVERGE_COUNT`` and the four detector bits of ``IRQ_STATUS`` are each
-       read around their update at the end of T0 until every one has been seen
-       changing with both read pairs
+     - Each counter, channel flag and ``IRQ_STATUS`` bit read in pairs around
+       its update, once in the cycles before and after it (the reads must
+       differ) and once two cycles before and in the cycle of it (they must
+       agree), for accepted and ignored strobes, illegal channels, duplicate
+       beats, missing samples, unexpected entries, drops and late Sout and Rout
+       handshakes. Detector settings that declare EPC and divergence on random
+       traffic, and 2-sample tone blocks on channels whose ``CH_TONE_ENABLE``
+       bit toggles, then post detector and tone events at every strobe, and
+       ``EPC_COUNT``, ``DIVERGE_COUNT`` and the four detector bits of
+       ``IRQ_STATUS`` are each read around their update at the end of T0 until
+       every one has been read with both pairs at a strobe that posts its
+       event
    * - ``strobe_errors``
      - mid
-     - Early strobe ignored and flagged, missing strobe stalls the schedule
+     - Two early strobes ignored, counted and flagged, a Sin beat in T0 of an
+       ignored strobe kept, the acceptance boundary (a strobe whose T0 is the
+       last slot cycle is ignored, one a cycle later is accepted), and a
+       missing strobe, which stalls the schedule and makes every beat of the
+       longer capture frame an overrun
    * - ``long_stall``
      - mid
-     - Drops and late handshakes under long stalls, later slots unmoved
+     - Stalls over three slots, over the whole slot table on both streams,
+       across a strobe and for one cycle in a slot, then random stalls. Late
+       and drop counts are exact for each stall, every processed sample is
+       delivered or counted as dropped, and no slot moves
    * - ``small_wideband``
      - small
-     - All channels wideband at the smallest size, no deadlock
+     - Both channels wideband at the smallest size for 300 frames with
+       stretches of random stalls. The run must not deadlock, ``FRAME_LOAD``
+       stays within the frame, and every Sout sample is delivered or dropped
    * - ``busy_strobe``
      - small
      - A strobe after the last slot but while the engine is busy is ignored,
-       and one after the engine is idle is accepted
+       and one after the engine is idle is accepted, with
+       ``STATUS.ENGINE_BUSY`` read before each of them
    * - ``mode_switch_all``
      - ship
-     - All channels switch mode at one strobe with the write in T0-1
+     - All 32 channels switch to wideband and back to narrowband at one strobe,
+       each time with the write in T0-1, and to wideband again with the write
+       in T0, which takes effect a strobe later with one swap of unexpected
+       entries. No sample is missing after a switch
    * - ``frame_load_wb``
      - ship
-     - Frame load of 32 wideband channels against the 36,000-cycle target
+     - ``FRAME_LOAD`` of 32 wideband channels in four frames against the
+       36,000-cycle target
    * - ``slot_2000``
      - ship
-     - Slot variation over 2,000 frames of mixed traffic: missing and duplicate
-       beats on both streams, unexpected entries, beats in T0-1 and T0, enable,
-       mode, freeze, bypass, clear, ``CH_NLP_ENABLE`` and ``CH_TONE_ENABLE`` of
-       random channels, random reads and writes including T0-1 and T0, writes
-       of the detector, NLP and tone registers within working ranges, random
-       and long output stalls. A random ``FAR_FLOOR`` write is never zero,
-       because a zero floor counts silence as far-end talk on every channel.
-       Eleven channels keep their mode and carry near-end speech over far-end
-       speech (three), an answer tone reversing every 100 ms with the reversal
-       window of ``TONE_TIMING`` near 8 to 12 blocks (three, one of them after
-       far-end spurts that start with a 90 ms pause), or a far end that is
-       silent for 100 to 125 ms and then carries the speech-like talker, over a
-       white or coloured background (five). All eleven run with
-       ``CH_NLP_ENABLE``, and the five and the spurt channel are followed as
-       processor channels. The summary gives
-       the frames with double talk, the tone disables of the NLP and of the
-       canceller, and the samples with the gate closed and a fit in use, all
-       from the model. For each processor channel it gives the samples with the
-       gate closed and with comfort noise in Sout. The test fails when a
-       processor channel goes 1,600 frames (200 ms) without a restart, clear,
-       bypass or processor disable and never closes its gate in that time
+     - Slot variation over 2,000 frames of mixed traffic: missing, duplicate
+       and illegal beats on both streams, unexpected entries, beats in T0-1 and
+       T0, enable, mode, freeze, bypass, clear, ``CH_NLP_ENABLE`` and
+       ``CH_TONE_ENABLE`` of random channels, random reads and writes including
+       T0-1 and T0, writes of the detector, NLP and tone registers within
+       working ranges, random and long output stalls. A random ``FAR_FLOOR``
+       write is never zero, because a zero floor counts silence as far-end talk
+       on every channel. Eleven channels keep their mode and carry near-end
+       speech over far-end speech (three), an answer tone reversing every 100
+       ms with the reversal window of ``TONE_TIMING`` near 8 to 12 blocks
+       (three, one of them after far-end spurts that start with a 90 ms pause),
+       or a far end that is silent for 100 to 125 ms and then carries the
+       speech-like talker, over a white or coloured background (five). All
+       eleven run with ``CH_NLP_ENABLE``, and the five and the spurt channel
+       are followed as processor channels. The summary gives the frames with
+       double talk, the tone disables of the NLP and of the canceller, and the
+       samples with the gate closed and a fit in use, all from the model. For
+       each processor channel it gives the samples with the gate closed and
+       with comfort noise in Sout. The test fails when a processor channel goes
+       1,600 frames (200 ms) without a restart, clear, divergence, bypass or
+       processor disable and never closes its gate in that time
    * - ``erle``
      - erle
-     - ERLE after 1 s against the 30 dB target, and sample dumps for the
-       floating-point IPNLMS, which must agree within 1 dB in every 10 ms
-       window. Each dump line carries the sample's ``mu_eff``, and the float
-       IPNLMS takes its step from there, because the step schedule is a
-       detector decision and not filter arithmetic
+     - Two narrowband and two wideband channels at ERL 6 and 20 dB, with pure
+       delays of 10 to 40 ms and near-end noise 50 dB below the far end, for
+       1.2 s of white noise. Every 10 ms window from 1 s on must reach the 30
+       dB target. The run writes sample dumps for the floating-point IPNLMS,
+       which must agree within 1 dB in every 10 ms window. Each dump line
+       carries the sample's ``mu_eff``, and the float IPNLMS takes its step
+       from there, because the step schedule is a detector decision and not
+       filter arithmetic
    * - ``pulse_far_end``
      - erle
-     - Convergence on a pulse-train far end, which diverges under E(n)/L
-       normalization
+     - Pulse trains on a single tap of 0.5 at delays of 5 to 38 ms, at MU 0.5
+       for 0.5 s, a far end on which E(n)/L normalization diverges. Every 10 ms
+       window of the last 100 ms must reach 20 dB ERLE, and no window after the
+       first 50 ms may have a residual more than 6 dB above the echo
    * - ``clipped_near_silent_far``
      - mid
-     - Full-scale clipped Sin under far-end silence: frozen, no coefficient
-       written, Sout = Sin - y
+     - Full-scale clipped Sin under far-end silence on two narrowband and two
+       wideband channels that have converged to 20 dB ERLE. ``FAR_ACTIVE``
+       drops within 34 frames, ``CH_STATE`` reads HOLD at the end, ``CH_L1``
+       keeps its value from the end of the far end, and every Sout beat is held
+       to the model
    * - ``clear_while_frozen``
      - mid
-     - A commanded clear while frozen and while bypassed is held until release
+     - A narrowband and a wideband channel beside one that keeps adapting.
+       ``CH_L1`` holds over 160 frozen and 160 bypassed frames, a ``CH_CLEAR``
+       while frozen and one written with a bypass are held (HOLD_ZERO,
+       CLEAR_PENDING and a zero ``CH_L1``), the first pass after the release
+       clears, and both channels reconverge to 20 dB ERLE
    * - ``clear_against_diverge``
      - mid
      - ``CH_CLEAR`` written in a frame whose last record of the channel
        declares divergence, on a narrowband and a wideband channel, once
        adapting and once with ``CH_FREEZE`` set in the same frame and cleared
-       three frames later. ``DIVERGE`` is 0x000A_7FFF, so every tenth tracking
-       sample after a clear declares divergence and the channel never trains.
-       ``DIVERGE_COUNT`` rises by the frame's divergences, ``CH_CLEAR`` reads
-       zero after the strobe, held passes read HOLD_ZERO with CLEAR_PENDING and
-       a zero ``CH_L1``, and exactly one clearing pass follows, read back as
-       CLEAR (narrowband) or ADAPT (wideband) without CLEAR_PENDING and then
-       ADAPT
+       three frames later. ``DIVERGE`` is 0x000A_7FFF, so the tenth tracking
+       sample after every clear declares divergence and the channel never
+       trains. ``DIVERGE_COUNT`` rises by the frame's divergences, ``CH_CLEAR``
+       reads zero after the strobe, held passes read HOLD_ZERO with
+       CLEAR_PENDING and a zero ``CH_L1``, and exactly one clearing pass
+       follows, read back as CLEAR (narrowband) or ADAPT (wideband) without
+       CLEAR_PENDING and then ADAPT
    * - ``meet_channel``
      - mid
      - Requests that meet: a restart at the strobe that would install a new
        fit, a restart of a channel that plays a fit, ``CH_CLEAR`` at the strobe
        after a divergence, ``CH_CLEAR`` written again in T0, ``CH_CLEAR`` with
        a restart at the strobe whose frame closes the channel's block, three
-       protocol errors at the end of one cycle, and a W1C of
-       ``UNDERRUN_FLAGS`` in the cycle of its set. Every beat and register read
-       is held to the model
+       protocol errors at the end of one cycle, and a W1C of ``UNDERRUN_FLAGS``
+       in the cycle of its set. Every beat and register read is held to the
+       model
    * - ``dtd_double_talk``
      - mid
      - Near-end speech over far-end speech on a narrowband and a wideband
        channel: every pass after a double-talk sample is held, every run lasts
-       at least the hangover, ``CH_L1`` holds across held passes, no double
-       talk in single talk or on a channel without a near talker, and ERLE at
-       least 10 dB once the double talk ends. A further channel without a near
-       talker follows a talking channel in record order and has an ERL of
-       6 dB, so its echo alone trips the Geigel test and its NCC decisions are
-       held to the model. It is exempt from the single-talk limit
+       at least the hangover, ``CH_L1`` holds across held passes,
+       ``CH_STATE.DOUBLE_TALK`` reads one in more than a fifth of the frames of
+       near-end speech, at most 1% double-talk samples in single talk and on a
+       channel without a near talker, and ERLE at least 10 dB once the double
+       talk ends. A further channel without a near talker follows a talking
+       channel in record order and has an ERL of 6 dB, so its echo alone trips
+       the Geigel test and its NCC decisions are held to the model. It is
+       exempt from the single-talk limit
    * - ``dtd_echo_jump``
      - mid
-     - Echo-path jump during confirmed double talk: no coefficient written while
-       held, no EPC or divergence on a double-talk sample, and 20 dB ERLE
+     - Echo-path jump during confirmed double talk: no coefficient written
+       while held, no EPC or divergence on a double-talk sample, and 20 dB ERLE
        again after the double talk ends (time printed)
    * - ``dtd_epc``
      - mid
@@ -275,17 +323,16 @@ Tests
        pass, ``DIVERGE_COUNT`` and ``IRQ_STATUS.DIVERGE``, reconvergence
    * - ``dtd_fine``
      - mid
-     - Narrowband and wideband channels converging at the reset settings,
-       with near-end noise 30 dB below the far end so that the detector ERLE
-       levels off near 20 dB: ``CH_STATE.FINE`` read at the end of every
-       frame until it reads one on both,
-       and every sample's ``mu_eff`` follows the raised-step and fine flags
-       of the sample before (MU, ``min(MU, MU_FINE)`` or
-       ``max(MU, MU_EPC)``). On the wideband channel a ``CH_CLEAR`` drops the
-       flag, which returns no sooner than TIME tracking samples later.
-       ``MU_FINE`` above MU keeps the flag and the step at MU. An echo-path
-       jump on the wideband channel declares EPC, which drops the flag and
-       raises the step, and the flag returns no sooner than TIME tracking
+     - Narrowband and wideband channels converging at the reset settings, with
+       near-end noise 30 dB below the far end so that the detector ERLE levels
+       off near 20 dB: ``CH_STATE.FINE`` read at the end of every frame until
+       it reads one on both, and every sample's ``mu_eff`` follows the
+       raised-step and fine flags of the sample before (MU,
+       ``min(MU, MU_FINE)`` or ``max(MU, MU_EPC)``). On the wideband channel a
+       ``CH_CLEAR`` drops the flag, which returns no sooner than TIME samples
+       later. ``MU_FINE`` above MU keeps the flag and the step at MU. An
+       echo-path jump on the wideband channel declares EPC, which drops the
+       flag and raises the step, and the flag returns no sooner than TIME
        samples after the declaration. With a TIME of 16 a second jump brings
        the flag back while the raised step runs, ``CH_STATE`` reads EPC and
        FINE together and the raised step is used
@@ -294,9 +341,10 @@ Tests
      - Full-scale clipped Sin under far-end silence at ERL 6 to 12 dB, on
        channels trained from enable to 20 dB ERLE before the clipping: held
        passes, ``CH_L1`` and ``CH_ERLE`` unchanged, no double talk, EPC or
-       divergence, Sout = Sin once the echo has left, and 20 dB ERLE as soon
-       as the far end returns. The length of the false double talk in the
-       first far-end burst after the clipping is printed from the model
+       divergence, Sout = Sin once the echo has left, and 20 dB ERLE over the
+       last 50 ms of the 100 ms after the far end returns. The length of the
+       false double talk in the first far-end burst after the clipping is
+       printed from the model
    * - ``dtd_fresh_delay``
      - erle
      - Channels enabled ahead of a 40 ms echo at ERL 6 dB, narrowband and
@@ -306,10 +354,9 @@ Tests
        arrives and the double talk of the first second printed from the model
    * - ``dtd_sin_gap``
      - mid
-     - Sin beats stop for 300 ms on converged channels while Rin goes on:
-       every sample missing, every pass after one held, no clear, EPC or
-       divergence, and ERLE back above 20 dB in the second 10 ms after Sin
-       returns
+     - Sin beats stop for 300 ms on converged channels while Rin goes on: every
+       sample missing, every pass after one held, no clear, EPC or divergence,
+       and ERLE back above 20 dB in the second 10 ms after Sin returns
    * - ``tone_detect``
      - mid
      - 2100 Hz answer tone at -12 dBm0 on Rin (narrowband) and Sin (wideband),
@@ -319,9 +366,9 @@ Tests
        the tone
    * - ``tone_reject``
      - mid
-     - No ANSWER for tones 150 Hz off frequency (narrowband and wideband),
-       7 dB under the level threshold or 25 ms long, and no REVERSAL for
-       reversals every 300 ms or 600 ms
+     - No ANSWER for tones 150 Hz off frequency (narrowband and wideband), 7 dB
+       under the level threshold or 25 ms long, and no REVERSAL for reversals
+       every 300 ms or 600 ms
    * - ``tone_release``
      - mid
      - Reversals at block edges on Sin (narrowband) and Rin (wideband), release
@@ -336,20 +383,20 @@ Tests
        model decides, no REVERSAL, and release within 400 ms of the tone end
    * - ``nlp``
      - nlp, nlpwide
-     - Every Sout write, its ``nlp_stat`` value and timing against the processor
-       model, with the far-end, detector and tone results at random delays
-       within their budgets, the reciprocal stalled at random, gating, ramps,
-       fades, missing samples, restarts, resets inside a record or refit, and
-       refits that fit, fall back to a flat filter or are skipped. Blocks are
-       folded into a channel's average, start a new one after a restart, and
-       a silent block after a background is refit from the average. Sout
-       within 180 cycles of ``rec_taken``, ``nlp_idle`` again within 200, and
-       ``nlp_busy`` high from the cycle after ``rec_taken`` and low within 200
-       cycles of the last record. While the step computation holds the
-       reciprocal for two single cycles per record, a refit with no record
-       after it ends within 249 cycles of its closing record, and within 1,000
-       under random reciprocal stalls. It also writes every refit with the
-       average before and after it for ``cng_check``.
+     - Every Sout write, its ``nlp_stat`` value and timing against the
+       processor model, with the far-end, detector and tone results at random
+       delays within their budgets, the reciprocal stalled at random, gating,
+       ramps, fades, missing samples, restarts, resets inside a record or
+       refit, and refits that fit, fall back to a flat filter or are skipped.
+       Blocks are folded into a channel's average, start a new one after a
+       restart, and a silent block after a background is refit from the
+       average. Sout within 180 cycles of ``rec_taken``, ``nlp_idle`` again
+       within 200, and ``nlp_busy`` high from the cycle after ``rec_taken`` and
+       low within 200 cycles of the last record. While the step computation
+       holds the reciprocal for two single cycles per record, a refit with no
+       record after it ends within 249 cycles of its closing record, and within
+       1,000 under random reciprocal stalls. It also writes every refit with
+       the average before and after it for ``cng_check``.
    * - ``refit``
      - unitrefit
      - Every refit of ``mh_nlp_refit`` against the bench's own reading of the
@@ -361,20 +408,20 @@ Tests
        averages restarted at random, five reciprocal ready policies and resets
        inside a refit. A six-order fit is done exactly 233 cycles after
        ``start`` plus one cycle for every cycle in which a request waits, and
-       no other refit takes longer. Fits on averages of whole signal blocks
-       are held to a floating-point Levinson-Durbin (prediction error power
-       within 1%, each coefficient within 0.05, ``g`` within 1%)
+       no other refit takes longer. Fits on averages of whole signal blocks are
+       held to a floating-point Levinson-Durbin (prediction error power within
+       1%, each coefficient within 0.05, ``g`` within 1%)
    * - ``cng_check``
      - Python
      - Every refit of the ``nlp`` runs repeated bit-exactly in Python,
        including the smoothed autocorrelation, which must carry over from the
        channel's previous refit unless a restart cleared it. A floating-point
        average of the same blocks, scaled by the same powers of two, stays
-       within 9 units of the fixed one, and a floating-point Levinson-Durbin
-       on it agrees with the fit (each coefficient within 0.005 and the
-       prediction error power within 0.1 dB when it is at least 1/16 of
-       R[0]). Every accepted filter is stable, and the comfort-noise power of
-       the fit is within 0.5 dB of ``bg/64`` when ``g`` is 64 or more
+       within 9 units of the fixed one, and a floating-point Levinson-Durbin on
+       it agrees with the fit (each coefficient within 0.005 and the prediction
+       error power within 0.1 dB when it is at least 1/16 of R[0]). Every
+       accepted filter is stable, and the comfort-noise power of the fit is
+       within 0.5 dB of ``bg/64`` when ``g`` is 64 or more
    * - ``ipnlms_float``
      - Python
      - The floating-point IPNLMS in NumPy and SciPy on the sample dumps of
@@ -397,8 +444,8 @@ Tests
      - mid
      - The gate closes on far-end speech and opens at its end and on double
        talk, the processor switched off by ``CH_NLP_ENABLE`` and a bypass that
-       fades Sout to Sin and back. No weight moves by more than its ramp step in
-       one sample, and a bypassed Sout equals Sin once the fade is over
+       fades Sout to Sin and back. No weight moves by more than its ramp step
+       in one sample, and a bypassed Sout equals Sin once the fade is over
    * - ``nlp_reversal``
      - mid
      - An answer tone with phase reversals, started while comfort noise plays,
@@ -427,6 +474,12 @@ Tests
        open on records that would have gated with a fit, and ``CNG_FIT`` reads
        one again from the frame after the next fit is first used
 
+Every test runs with seed 1. ``random_traffic`` and ``reset_mid_traffic``
+also run with seeds 2 and 3, and ``strobe_edge_beats``, ``port_errors``,
+``long_stall``, ``busy_strobe``, ``refit`` and ``nlp`` (on the nlp set) with
+seed 2. A seed is given after the set in the Makefile's test list, as in
+``random_traffic@mid:2``.
+
 ``cng_check`` and ``ipnlms_float`` are Python checks that ``make test`` runs on
 the dumps once the simulations have finished. They are not in the Makefile's
 test list, but the summary counts them like tests.
@@ -434,7 +487,8 @@ test list, but the summary counts them like tests.
 Assertions
 ----------
 
-Bound checkers carry the protocol rules and the invariants in every run:
+Bound checkers carry the protocol rules and the invariants in every top-level
+run, and each unit testbench binds the checkers of its own units:
 
 * AXI4-Stream rules on all four streams and APB rules on the register port.
 * Output slots never move.
@@ -447,18 +501,35 @@ Bound checkers carry the protocol rules and the invariants in every run:
   nonlinear processor is read before the channel's record has written it since
   the channel last became fresh (the bound checkers of ``mh_dtd``, ``mh_tone``
   and ``mh_nlp``).
+* The handshakes, one-cycle pulses and time limits of every unit interface,
+  among them the 120-cycle flag limit of the detectors, the processor's
+  180-cycle Sout limit, the refit bound of 233 cycles plus one for each
+  waiting reciprocal request, and the reciprocal port that is never busy in
+  two consecutive cycles.
+* The register file: the read-back of every register, W1C against a set in
+  the same cycle, shadow copies that change only at an accepted strobe,
+  ``STATUS.PENDING``, the detector event counters and ``irq``.
 
 Mutants
 -------
 
 ``make mutants`` applies each one-line fault of the mutant table to a copy of the
-RTL and runs the test named in its row. These are deliberate test bugs that
+RTL and runs the test named in its row. These are deliberate faults that
 never enter the product. A mutant is killed when its test fails or the
-testbench's cycle watchdog ends it. A build error is not a kill, and such a row
-leaves the table, as does a row whose line is gone. A mutant that no test can
+testbench's cycle watchdog ends it. A run that only the wall-clock limit
+ends is a survivor. A build error is not a kill, and such a row leaves the
+table, as does a row whose line is gone. A mutant that no test can
 kill is proved equivalent with eqy instead, from a script in ``dv/mutants``
 named after its row, and is then not simulated. At most two rows are waived,
 each with its reason in ``dv/mutants/waivers.txt``.
+
+The table holds 31 rows (M01 to M31) over the eight units, 18 of them in
+control logic and 13 in data paths. M05 and M30 are proved equivalent. M05
+changes only the reset value of a staged input sample that is never used before
+its valid bit is set, and M30 widens a sign extension that its function
+truncates again. M12 is the one waived row. It makes a loop in a reset branch
+count downwards for ever, so the simulator hangs at time zero before any test
+or watchdog can run.
 
 The mutants that share a parameter set also share one build of the unmutated
 RTL, made at the start with every generated C++ file compiled on its own. Each
@@ -538,7 +609,7 @@ run. The unit testbenches do not carry these points.
 A record's channel is taken from ``rec_channel`` at ``rec_taken``, because the
 tail holds one record at a time, and the detector and tone pulses of that
 record belong to it. A channel's processor state is ``{fit, gate}`` of its
-last ``nlp_stat_valid``, and comfort noise plays while ``gate`` is set.
+last ``nlp_stat_valid``.
 
 .. list-table::
    :header-rows: 1
@@ -554,9 +625,10 @@ last ``nlp_stat_valid``, and comfort noise plays while ``gate`` is set.
      - A configuration write completes in T0-1 of an accepted strobe
    * -
      - ``c_corner_epc_after_double_talk``
-     - A channel declares an echo-path change after a double-talk run and
-       before any restart. The echo-path jump itself is in the plant, so this
-       is the nearest point that the ports show.
+     - A channel declares an echo-path change after a double-talk run has
+       started on it, with no restart or earlier declaration in between. The
+       echo-path jump itself is in the plant, so this is the nearest point
+       that the ports show.
    * -
      - ``c_corner_clipped_sin_far_silent``
      - A record whose Sin beat was full scale (0x7FFF or 0x8000) has the far
@@ -564,8 +636,9 @@ last ``nlp_stat_valid``, and comfort noise plays while ``gate`` is set.
    * -
      - ``c_corner_answer_in_comfort_noise``,
        ``c_corner_reversal_after_comfort_noise``
-     - ANSWER is declared on a channel while its comfort noise plays, and a
-       phase reversal follows on such a channel
+     - ANSWER is declared on a channel whose ``gate`` and ``fit`` are both
+       set, and a phase reversal follows on a channel whose ``gate`` was set
+       when its ANSWER was declared
    * - Event kinds
      - ``c_event_strobe_accepted``, ``c_event_strobe_ignored``,
        ``c_event_overrun_rin``, ``c_event_overrun_sin``,
@@ -678,6 +751,16 @@ Three points need directed stimulus. ``cng_restart`` reaches
 reaches all three once more in one run, together with the four meeting points
 listed just above.
 
+The six points that look back from a fall of ``rst_n`` (``c_reset_in_t0`` to
+``c_reset_output_stalled``) are not disabled at the first clock edge, where the
+random initial state can make their ``$past`` terms true. ``basic`` on the mid
+set with seed 1 applies no reset after the first and still counts
+``c_reset_in_t0`` and ``c_reset_output_stalled`` there. ``reset_mid_traffic``
+reaches the other five with real resets. Its reset at the strobe starts in the
+cycle in which ``frame_strobe`` is high (T0-1), so no test reaches
+``c_reset_in_t0`` as described, and its hit in the report comes from the first
+clock edge.
+
 The remaining rows of the specification's table of requests that meet are
 covered by the event points: two beats for one entry are an overrun, and a
 slot that finds the output register full is a drop. Two rows describe
@@ -694,16 +777,19 @@ Formal proofs
 tap of an active channel is written exactly once per pass and no tap of a
 frozen or disabled channel is written, and that no bank sees two accesses in
 one cycle. The harness holds ``mh_frame``, ``mh_mem`` and ``mh_filt`` at two
-channels with a slot table of 4 and 2, and drives the tail's side (pass modes,
-scalars, ``step_done``, ``rec_ready``, the Sout writes and ``nlp_busy``) from
-free inputs, so the proofs cover
-every decision sequence that the tail can produce, with any delay. The write
+channels of 8 taps with ``SLOT_FIRST`` 4 and ``SLOT_PITCH`` 2. It drives the
+configuration, the restarts and the tail's side (pass modes, scalars,
+``step_done``, ``rec_ready``, the Sout writes and ``nlp_busy``) from free
+inputs, so the slot, write and bank proofs cover every decision sequence that
+the tail can produce, with any delay. The write
 and bank properties also run at 32 taps, because at 8 taps a pass ends before
 its first write-back, so an even write-back latency would go unnoticed. A
-progress property bounds every pass and every gap between passes when the tail
-answers within 8 cycles. The proofs leave out ``mh_norm``, ``mh_regs``, the
+progress property bounds every pass at 22 cycles and every gap between passes
+at 10 cycles when the tail takes a record within 4 cycles, writes its Sout
+within 4 and its scalars within 8, and holds ``nlp_busy`` for at most 4
+cycles at a time. The proofs leave out ``mh_norm``, ``mh_regs``, the
 detectors, the processor, data values and other slot tables. The same
-properties run as concurrent assertions in every simulation.
+properties run as concurrent assertions in every top-level simulation.
 
 .. list-table::
    :header-rows: 1
@@ -751,29 +837,41 @@ checks are still printed, on a line of known failures above the closing count,
 but it does not count as failed. The summary fails when such a test passes, so
 that the list stays current, and when it did not run.
 
-Design-review cases
--------------------
+Corner cases
+------------
 
-These cases come from the design review, and each is now covered as follows.
+The corner cases that the requirements name and the cases that the design
+review worked through are covered as follows.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Covered by
+   * - All channels switching between narrowband and wideband at one strobe
+     - ``mode_switch_all``, and ``c_corner_all_to_wideband`` and
+       ``c_corner_all_to_narrowband``
+   * - An APB write in the last cycle before a strobe
+     - ``mode_switch_all``, ``enable_disable``, ``random_traffic`` and
+       ``slot_2000``, and ``c_corner_write_before_strobe``
+   * - An echo-path jump during double talk
+     - ``dtd_echo_jump``
+   * - Full-scale clipped Sin under far-end silence
+     - ``clipped_near_silent_far`` and ``dtd_clipped_silent_far``
+   * - A phase reversal arriving while comfort noise plays
+     - ``nlp_reversal`` starts the answer tone with its reversals while comfort
+       noise plays. REVERSAL needs a detected tone, so ANSWER is declared first
+       or on the same record, and here it switches the processor off long
+       before the first reversal. A reversal declared on the record that also
+       declares ANSWER, with comfort noise still playing, is not run.
    * - A 10 ms block in which only the last sample qualifies for the
        comfort-noise fit, after a louder sample that did not
      - ``nlp`` draws blocks with few qualifying samples and MIN_QUALIFY from 0
-       up, and checks every refit against the model. This exact sequence is
-       not drawn on purpose.
+       up, and checks every refit against the model. This exact sequence is not
+       drawn on purpose.
    * - Sin beats stop for several hundred milliseconds while Rin goes on, on a
        converged channel
      - ``dtd_sin_gap``
    * - A 2100 Hz answer tone reversing phase every 450 ms, with every reversal
        in the middle of an 80-sample block
      - ``tone_detect``
-   * - An echo-path jump during double talk
-     - ``dtd_echo_jump``
-   * - A phase reversal while comfort noise plays
-     - ``nlp_reversal``
-
