@@ -1947,7 +1947,10 @@ Job bus
 ``mh_frame`` starts one job at a time. A job starts in cycle J, which is always
 an even cycle of the engine's free-running parity bit, with a one-cycle pulse on
 ``job_valid``. A job starts only when ``job_credit`` is available, the channel's
-scalars are ready and at least two cycles after T0.
+scalars are ready and at least two cycles after T0. Reset makes the credit
+available and marks the scalars of every channel ready, because no pass is
+outstanding after reset and every channel is clear-pending, so its first pass
+applies no step scalars.
 
 .. list-table::
    :header-rows: 1
