@@ -40,10 +40,38 @@ Parameters
      - 2 to 65535
      - Cycles between consecutive output slots
 
-``SLOT_FIRST + (2*NUM_CHANNELS - 1)*SLOT_PITCH`` must be below 65,536. The tap
-count of a channel is ``L = MAX_TAPS`` when it is wideband and ``L = MAX_TAPS/2``
-when it is narrowband, and ``lg`` is ``log2(L)``. Port widths never change with
-the parameters.
+``NUM_CHANNELS`` need not be a power of two. The offset of the last slot,
+``SLOT_FIRST + (2*NUM_CHANNELS - 1)*SLOT_PITCH``, must be below 65,536.
+``SLOT_PITCH`` must be at least 2 because a slot is the cycle in which
+``tvalid`` rises, and a beat taken in its slot leaves ``tvalid`` low for one
+cycle before the next slot. The tap count of a channel is ``L = MAX_TAPS`` when
+it is wideband and ``L = MAX_TAPS/2`` when it is narrowband, and ``lg`` is
+``log2(L)``. Port widths never change with the parameters.
+
+An illegal parameter set stops elaboration. For each rule that the set breaks,
+``mh_lec`` instantiates a module that is defined nowhere, so the simulator,
+linter or synthesis tool fails and names that module:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Missing module
+   * - Range of ``NUM_CHANNELS``
+     - ``mh_lec_illegal_num_channels``
+   * - Range of ``MAX_TAPS``, power of two
+     - ``mh_lec_illegal_max_taps``
+   * - Range of ``SLOT_FIRST``
+     - ``mh_lec_illegal_slot_first``
+   * - Range of ``SLOT_PITCH``
+     - ``mh_lec_illegal_slot_pitch``
+   * - Offset of the last slot
+     - ``mh_lec_illegal_slot_table``
+
+You must keep the frame strobe period, counted from one T0 to the next, at or
+above two limits: the offset of the last slot plus one cycle, and the largest
+``FRAME_LOAD`` that your channel configuration produces. The block ignores a
+strobe that comes earlier (see Frame schedule).
 
 Top-level ports
 ---------------
@@ -2335,5 +2363,8 @@ RAM wrapper
 ``mh_ram_sp`` is the single-port RAM wrapper with parameters ``DEPTH`` and
 ``WIDTH`` and ports ``clk``, ``en``, ``we``, ``addr``, ``wdata`` and ``rdata``.
 A read in cycle t returns data in cycle t+1. A write does not change
-``rdata``. The synthesis body builds the array from ``fakeram7_2048x39`` macros
-with an address decode and a registered select.
+``rdata``. ``addr`` has ``$clog2(DEPTH)`` bits. ``DEPTH`` need not be a power of
+two, and no caller presents an address at or above it. The synthesis body builds
+the array from ``fakeram_256x64`` macros when it has at most 1,024 words of at
+most 64 bits, and from ``fakeram7_2048x39`` macros otherwise, with an address
+decode and a registered select.

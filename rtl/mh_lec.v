@@ -44,6 +44,38 @@ module mh_lec #(
     output wire irq
 );
 
+  // Parameter limits
+  localparam integer LastSlot = SLOT_FIRST + (2 * NUM_CHANNELS - 1) * SLOT_PITCH;
+  localparam integer SlotLimit = 65536;
+  localparam integer TapsRounded = 1 << $clog2(MAX_TAPS);
+
+  // Reject an illegal parameter set
+  //
+  // Verilog-2005 has no elaboration error, so each broken rule instantiates a
+  // module that is defined nowhere and is named after the rule. Every simulator,
+  // linter and synthesis tool then stops and names that module.
+  generate
+    if (NUM_CHANNELS < 2 || NUM_CHANNELS > `MH_MAX_CHANNELS) begin : g_illegal_num_channels
+      mh_lec_illegal_num_channels u_illegal ();
+    end
+
+    if (MAX_TAPS < 8 || MAX_TAPS > 1024 || MAX_TAPS != TapsRounded) begin : g_illegal_max_taps
+      mh_lec_illegal_max_taps u_illegal ();
+    end
+
+    if (SLOT_FIRST < 4 || SLOT_FIRST >= SlotLimit) begin : g_illegal_slot_first
+      mh_lec_illegal_slot_first u_illegal ();
+    end
+
+    if (SLOT_PITCH < 2 || SLOT_PITCH >= SlotLimit) begin : g_illegal_slot_pitch
+      mh_lec_illegal_slot_pitch u_illegal ();
+    end
+
+    if (LastSlot >= SlotLimit) begin : g_illegal_slot_table
+      mh_lec_illegal_slot_table u_illegal ();
+    end
+  endgenerate
+
   // Active configuration
   wire [                31:0] cfg_enable;
   wire [                31:0] cfg_wideband;
