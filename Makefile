@@ -79,16 +79,27 @@ KNOWN_UNHIT :=
 
 all: lint elab test
 
+# Size with a channel count that is not a power of two, linted beside the shipped one
+LINT_ODD := -GNUM_CHANNELS=5 -GMAX_TAPS=64 -GSLOT_FIRST=37 -GSLOT_PITCH=61
+
 # Lint the simulation and ASAP7 builds with Verilator and slang
 lint: $(RTL_SRC) $(WAIVERS)
 	@echo "lint: verilator -Wall, simulation build"
 	$(VERILATOR) --lint-only -Wall --top-module mh_lec -f $(RTL_F) $(WAIVERS)
 	@echo "lint: verilator -Wall, ASAP7 build"
 	$(VERILATOR) --lint-only -Wall --top-module mh_lec -f $(SYN_F) $(MACRO_MODEL) $(WAIVERS)
+	@echo "lint: verilator -Wall, simulation build at 5 channels"
+	$(VERILATOR) --lint-only -Wall --top-module mh_lec -f $(RTL_F) $(WAIVERS) $(LINT_ODD)
+	@echo "lint: verilator -Wall, ASAP7 build at 5 channels"
+	$(VERILATOR) --lint-only -Wall --top-module mh_lec -f $(SYN_F) $(MACRO_MODEL) $(WAIVERS) $(LINT_ODD)
 	@echo "lint: slang, simulation build"
 	slang --top mh_lec -f $(RTL_F) -Wextra -Werror
 	@echo "lint: slang, ASAP7 build"
 	slang --top mh_lec -f $(SYN_F) $(MACRO_MODEL) -Wextra -Werror
+	@echo "lint: slang, simulation build at 5 channels"
+	slang --top mh_lec -f $(RTL_F) -Wextra -Werror $(LINT_ODD)
+	@echo "lint: slang, ASAP7 build at 5 channels"
+	slang --top mh_lec -f $(SYN_F) $(MACRO_MODEL) -Wextra -Werror $(LINT_ODD)
 	@echo "lint: passed"
 
 # Elaborate with Yosys and check latches, loops and drivers

@@ -25,3 +25,13 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/asap7/mh_ram_sp.v" -match "*'selected'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/mh_tone.v" -match "*'cfg_tone_block'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/mh_tone.v" -match "*'cfg_tone_timing'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/mh_tone.v" -match "*'cfg_tone_release'*"
+
+// Below 32 channels the context RAMs take fewer address bits than the channel field
+// gives, and the channel event decode has no reader at or above NUM_CHANNELS
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_tone.v" -match "*'ram_addr_full'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_nlp.v" -match "*'ram_addr_full'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_nlp_refit_shape.v" -match "*'addr_full'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_regs.v" -match "*'overrun_rin_hits'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_regs.v" -match "*'overrun_sin_hits'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_regs.v" -match "*'drop_sout_hits'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/mh_regs.v" -match "*'drop_rout_hits'*"
