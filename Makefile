@@ -43,6 +43,7 @@ COV_RUN_FLAGS := --coverage-line --coverage-user dv/coverage/exclusions.vlt
 CONFIG_ship :=
 CONFIG_mid := -GNUM_CHANNELS=8 -GMAX_TAPS=64 -GSLOT_FIRST=32 -GSLOT_PITCH=64
 CONFIG_small := -GNUM_CHANNELS=2 -GMAX_TAPS=8 -GSLOT_FIRST=4 -GSLOT_PITCH=2
+CONFIG_odd := -GNUM_CHANNELS=5 -GMAX_TAPS=64 -GSLOT_FIRST=37 -GSLOT_PITCH=61
 CONFIG_erle := -GNUM_CHANNELS=4 -GMAX_TAPS=1024 -GSLOT_FIRST=64 -GSLOT_PITCH=16
 CONFIG_unit := -GNUM_CHANNELS=32 -GMAX_TAPS=1024
 CONFIG_unitsmall := -GNUM_CHANNELS=2 -GMAX_TAPS=8
@@ -65,6 +66,7 @@ TESTS := \
 	dtd_sin_gap@mid dtd_fresh_delay@erle \
 	tone_detect@mid tone_reject@mid tone_release@mid tone_threshold@mid \
 	small_wideband@small busy_strobe@small busy_strobe@small:2 \
+	basic@odd random_traffic@odd reset_mid_traffic@odd mode_mix@odd \
 	basic@ship mode_switch_all@ship frame_load_wb@ship
 
 # Tests that fail for a reason given in the README's known issues

@@ -84,6 +84,13 @@ Parameter sets
      - 16
      - 4,000
      - Convergence and the floating-point comparison
+   * - odd
+     - 5
+     - 64
+     - 37
+     - 61
+     - 5,000
+     - A channel count that is not a power of two
 
 The ERLE runs use four channels, a short slot table and a strobe period fitted
 to their mode mix (two narrowband and two wideband channels, with room for the
@@ -95,6 +102,14 @@ The comfort-noise level runs on the same set, because the full 64 ms tail sets
 how long the far end must be quiet before the background is taken. The other
 processor tests run on the mid set, where the short tail converges in tens of
 milliseconds and the far end counts as quiet 4 ms after it stops.
+
+The odd set has five channels, an odd slot offset and an odd slot pitch, so
+that no channel field, bitmap or slot can rely on a power of two. TUSER channel
+numbers 5 to 31 name channels that the block does not have, and their channel
+words at 0x4A0 and above are unmapped. ``random_traffic`` sends a beat for such
+a channel in about one frame interval in four and fails when a run carries
+none. ``mode_mix`` sends beats for every one of the 27 numbers, on one stream
+and on both in one cycle, and reads one word of each of these channels.
 
 The processor bench runs with 4 channels of 16 taps (``nlp``) and with 32
 channels of 8 taps (``nlpwide``), so that every frame phase from 0 to 31 closes
@@ -134,14 +149,14 @@ Tests
      - Pass arithmetic, modes, saturation, fill masking and memory bus timing,
        at 1,024 and 8 taps
    * - ``basic``
-     - mid, ship
+     - mid, ship, odd
      - Narrowband and wideband channels, every beat and register
    * - ``random_traffic``
-     - mid
+     - mid, odd
      - Random modes, stalls, register writes at T0-1 and T0, missing,
        duplicate and illegal beats, commanded clears
    * - ``reset_mid_traffic``
-     - mid
+     - mid, odd
      - Reset during a pass, during a stalled output beat and in the strobe
        cycle, quiet ports during reset, an access on every port in the first
        cycle after it
@@ -183,6 +198,15 @@ Tests
    * - ``mode_switch_all``
      - ship
      - All channels switch mode at one strobe with the write in T0-1
+   * - ``mode_mix``
+     - odd
+     - Narrowband and wideband channels side by side with the processor on,
+       and six writes of ``CH_WIDEBAND`` in T0-1, each of which moves channels
+       both ways at one strobe and sets bits above the channel count, which
+       must read as zero. Every beat's data, TUSER and slot is held to the
+       model, every frame sends exactly the beats of its mode mix, and no
+       switch leaves an underrun. ``PROTOCOL_COUNT`` equals the beats sent
+       for illegal channels
    * - ``frame_load_wb``
      - ship
      - Frame load of 32 wideband channels against the 36,000-cycle target

@@ -633,7 +633,7 @@ package mh_tb_tests_pkg;
       write(`MH_REG_IRQ_ENABLE, rng.next());
       env.traffic.missing_permille = 8;
       env.traffic.duplicate_permille = 8;
-      env.traffic.illegal_permille = 40;
+      env.traffic.illegal_permille = 250;
       env.traffic.unexpected_permille = 30;
       env.sink[Sout].ready_permille = 850;
       env.sink[Rout].ready_permille = 900;
@@ -683,8 +683,17 @@ package mh_tb_tests_pkg;
           endcase
         end
       end
+      note($sformatf(
+           "port faults: %0d missing samples, %0d duplicate beats, %0d swaps with unexpected entries, %0d illegal beats",
+           env.frame.samples_missing,
+           env.frame.beats_duplicate,
+           env.frame.swaps_unexpected,
+           env.frame.beats_illegal
+           ));
       check(env.frame.beats_dropped[Sout] + env.frame.beats_dropped[Rout] > 0,
             "the stalls dropped nothing");
+      check(env.num_channels >= MaxChannels || env.frame.beats_illegal > 0,
+            "no beat for an illegal channel was sent");
     endtask
   endclass
 
@@ -968,6 +977,145 @@ package mh_tb_tests_pkg;
         endcase
       end
       expect_clean("end", 1);
+    endtask
+  endclass
+
+  // Narrowband and wideband channels side by side, every switch moving channels each way
+  class mh_tb_test_mode_mix extends mh_tb_test;
+    localparam int Switches = 6;
+
+    bit [31:0] all;
+    bit [31:0] wideband;
+    bit [31:0] mix[Switches+1];
+    int illegal_next;
+    longint illegal_sent;
+    bit [31:0] illegal_seen;
+
+    function new();
+      super.new("mode_mix");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = plusarg_int("FRAMES", 3 * Switches + 3);
+      set_watchdog(frames);
+    endfunction
+
+    // A mix with both modes that moves channels each way
+    function bit [31:0] next_mix(bit [31:0] previous);
+      bit [31:0] value;
+      do value = rng.next() & all;
+      while (value == 0 || value == all || (value & ~previous) == 0 || (previous & ~value) == 0);
+      return value;
+    endfunction
+
+    // First cycle from the given one that is two cycles clear of every queued input beat
+    function longint free_cycle(longint cycle);
+      bit clash;
+      longint queued;
+      do begin
+        clash = 1'b0;
+        for (int s = 0; s < 2; s++) begin
+          foreach (env.source[s].queue[i]) begin
+            queued = env.source[s].queue[i].cycle;
+            if (queued >= cycle - 2 && queued <= cycle + 2) clash = 1'b1;
+          end
+        end
+        if (clash) cycle++;
+      end while (clash);
+      return cycle;
+    endfunction
+
+    // Beats for channel numbers the block does not have, on one stream each and on both in one cycle
+    task illegal_beats();
+      longint cycle;
+      int channel;
+      if (env.num_channels >= MaxChannels) return;
+      for (int kind = 0; kind < 3; kind++) begin
+        channel = illegal_next;
+        illegal_next = (illegal_next + 1 < MaxChannels) ? illegal_next + 1 : env.num_channels;
+        illegal_seen[channel] = 1'b1;
+        cycle = free_cycle(env.now + rng.range(20, int'(env.period / 2)));
+        if (kind != 1) begin
+          env.add_beat(Rin, cycle, channel, rng.range(0, 1), 16'(rng.next()));
+          illegal_sent++;
+        end
+        if (kind != 0) begin
+          env.add_beat(Sin, cycle, channel, rng.range(0, 1), 16'(rng.next()));
+          illegal_sent++;
+        end
+      end
+    endtask
+
+    task expect_clean(string label);
+      expect_reg(`MH_REG_CH_WIDEBAND, wideband, {label, ": CH_WIDEBAND"});
+      expect_reg(`MH_REG_UNDERRUN_FLAGS, 0, {label, ": UNDERRUN_FLAGS"});
+      expect_reg(`MH_REG_PROTOCOL_COUNT, 32'(illegal_sent), {label, ": PROTOCOL_COUNT"});
+      for (int c = 0; c < env.num_channels; c++) begin
+        expect_reg(channel_reg(c, `MH_REG_CH_UNDERRUN_COUNT), 0, $sformatf(
+                   "%s: CH_UNDERRUN_COUNT of channel %0d", label, c));
+      end
+    endtask
+
+    virtual task run();
+      bit [31:0] value;
+      bit [31:0] written;
+      int step;
+      string summary;
+
+      wait_reset_done();
+      all = channel_mask();
+      illegal_next = env.num_channels;
+      illegal_sent = 0;
+      illegal_seen = 0;
+      mix[0] = 32'h5555_5555 & all;
+      wideband = mix[0];
+      for (int i = 1; i <= Switches; i++) mix[i] = next_mix(mix[i-1]);
+      for (int c = 0; c < env.num_channels; c++) begin
+        use_plant(c, (c % 3 == 2) ? FarSpeech : FarWhite, -14.0 - real'(c % 6), 6.0 + real'(c % 13),
+                  1.0 + real'(c % 4), mix[0][c], 45.0);
+      end
+      summary = "";
+      foreach (mix[i]) summary = {summary, " ", mh_tb_hex(mix[i])};
+      note({"wideband bitmaps in turn:", summary});
+
+      // Bits above the channel count are written as ones and must read as zero
+      set_channels(32'hFFFF_FFFF, mix[0] | ~all, 0, 0);
+      write_check(`MH_REG_CH_NLP_ENABLE, 32'hFFFF_FFFF);
+      write(`MH_REG_IRQ_ENABLE, IrqAll);
+      expect_config_at(1, all, mix[0]);
+      start_run();
+      mark_deliveries();
+
+      // Switch i is written in T0-1 of strobe 3i, with its beats from the interval before it
+      for (int f = 1; f <= frames; f++) begin
+        wait_frames(1);
+        note($sformatf("frame %0d of %0d", f, frames));
+        step = f / 3 + 1;
+        if (f % 3 == 1 && step <= Switches) env.traffic.send_wideband = mix[step];
+        illegal_beats();
+        check_quiet($sformatf("frame %0d", f));
+        check_deliveries($sformatf("frame %0d", f));
+        if (f % 3 == 2 && step <= Switches) begin
+          written = mix[step] | (rng.next() & ~all);
+          write_at(`MH_REG_CH_WIDEBAND, written, env.next_t0() - 1);
+          expect_config_at(3 * step, all, mix[step]);
+          wideband = mix[step];
+        end
+        if (f % 3 == 0) expect_clean($sformatf("frame %0d", f));
+      end
+
+      // Channel words above the channel count are unmapped
+      for (int c = env.num_channels; c < MaxChannels; c++) begin
+        read(channel_reg(c, `MH_REG_CH_STATE), value);
+      end
+      expect_clean("end");
+      check(env.frame.beats_illegal == illegal_sent, $sformatf(
+            "model saw %0d illegal beats of %0d sent", env.frame.beats_illegal, illegal_sent));
+      check(env.num_channels >= MaxChannels || illegal_seen == ~all,
+            "not every illegal channel number was sent");
+      note($sformatf("%0d beats for illegal channels %0d to %0d", illegal_sent, env.num_channels,
+                     MaxChannels - 1));
     endtask
   endclass
 
@@ -3959,6 +4107,11 @@ package mh_tb_tests_pkg;
       end
       "mode_switch_all": begin
         mh_tb_test_mode_switch_all test;
+        test = new();
+        return test;
+      end
+      "mode_mix": begin
+        mh_tb_test_mode_mix test;
         test = new();
         return test;
       end
