@@ -219,6 +219,11 @@ Tests
        of the detector, NLP and tone registers within working ranges, random
        and long output stalls. A random ``FAR_FLOOR`` write is never zero,
        because a zero floor counts silence as far-end talk on every channel.
+       ``FINE_STEP`` takes a ``MU_FINE`` of 0x0C00 to 0x3000 and a TIME of
+       512 to 2,048, and ``FINE_RISE`` a RISE of 0.25 to 1.5 dB. The tone
+       registers that tune the filters to 2100 Hz are written with their reset
+       values. The test fails when a writable register of the map was never
+       written, and it prints the number of writes of each.
        Eleven channels keep their mode and carry near-end speech over far-end
        speech (three), an answer tone reversing every 100 ms with the reversal
        window of ``TONE_TIMING`` near 8 to 12 blocks (three, one of them after

@@ -1575,6 +1575,7 @@ package mh_tb_pkg;
     bit irq_prev;
     longint reads_checked;
     longint writes_done;
+    longint writes_by_word[bit [11:0]];
     longint accept_cycle[2];
     longint beats_at_t0;
     longint beats_before_t0;
@@ -1754,6 +1755,7 @@ package mh_tb_pkg;
     function void tick(longint cycle);
       mh_tb_apb_op finished;
       longint next_cycle;
+      bit [11:0] word;
 
       now = cycle;
       ticks++;
@@ -1780,6 +1782,8 @@ package mh_tb_pkg;
             end
             regs.write_early(finished.addr, finished.wdata);
             writes_done++;
+            word = finished.addr & 12'hFFC;
+            writes_by_word[word] = writes_by_word.exists(word) ? writes_by_word[word] + 1 : 1;
           end else begin
             finished.rdata = ports.prdata;
             void'(regs.check_read(finished.addr, ports.prdata, ports.pslverr));

@@ -2394,6 +2394,8 @@ package mh_tb_tests_pkg;
         `MH_REG_EPC_DETECT: return {16'(rng.range(200, 800)), 16'(rng.range('h0400, 'h0A00))};
         `MH_REG_EPC_BOOST: return {16'(rng.range(400, 3200)), 16'(rng.range('h4000, 'hC000))};
         `MH_REG_DIVERGE: return {16'(rng.range(400, 1600)), 16'(-rng.range('h0400, 'h0800))};
+        RegFineStep: return {16'(rng.range(512, 2048)), 16'(rng.range('h0C00, 'h3000))};
+        RegFineRise: return {16'h0000, 16'(rng.range('h0040, 'h0180))};
         `MH_REG_NLP_GATE: return {16'(rng.range('h0100, 'h0800)), 16'(rng.range('h0A00, 'h1200))};
         `MH_REG_NLP_RAMP: return {16'(rng.range('h0400, 'h1000)), 16'(rng.range('h0100, 'h0400))};
         `MH_REG_NLP_BACKGROUND: return {16'(rng.range(16, 64)), 8'h00, 8'(rng.range(4, 10))};
@@ -2410,9 +2412,10 @@ package mh_tb_tests_pkg;
     function bit [11:0] tail_addr();
       bit [11:0] words[$];
       words = '{`MH_REG_DTD_GEIGEL, `MH_REG_DTD_NCC, `MH_REG_EPC_DETECT, `MH_REG_EPC_BOOST,
-                `MH_REG_DIVERGE, `MH_REG_NLP_GATE, `MH_REG_NLP_RAMP, `MH_REG_NLP_BACKGROUND,
-                `MH_REG_NLP_CNG, `MH_REG_TONE_LEVEL, `MH_REG_TONE_TIMING, `MH_REG_TONE_RELEASE,
-                `MH_REG_TONE_COEF};
+                `MH_REG_DIVERGE, RegFineStep, RegFineRise, `MH_REG_NLP_GATE, `MH_REG_NLP_RAMP,
+                `MH_REG_NLP_BACKGROUND, `MH_REG_NLP_CNG, `MH_REG_TONE_LEVEL, `MH_REG_TONE_TIMING,
+                `MH_REG_TONE_RELEASE, `MH_REG_TONE_COEF, `MH_REG_TONE_BLOCK, `MH_REG_TONE_ROT_NB,
+                `MH_REG_TONE_ROT_WB, `MH_REG_TONE_SINE};
       return words[rng.below(words.size())];
     endfunction
 
@@ -2647,6 +2650,10 @@ package mh_tb_tests_pkg;
       int first_tone;
       bit [31:0] talkers;
       string summary;
+      string written;
+      string unwritten;
+      mh_tb_reg_kind_e kind;
+      longint writes;
 
       if (!require_sizes(ShippedChannels, ShippedTaps, ShippedFirst, ShippedPitch)) return;
       wait_reset_done();
@@ -2773,6 +2780,20 @@ package mh_tb_tests_pkg;
               "processor channel %0d stayed undisturbed for %0d frames or more without closing its gate",
               c, SettledFrames));
       end
+
+      // Count the writes of every writable register of the map
+      written = "";
+      unwritten = "";
+      for (int word = 0; word < 'h400; word += 4) begin
+        kind = env.regs.kind(12'(word));
+        if (kind == RegRo || kind == RegUnmapped) continue;
+        writes = env.writes_by_word.exists(12'(word)) ? env.writes_by_word[12'(word)] : 0;
+        written = {written, $sformatf(" 0x%03h %0d", word, writes)};
+        if (writes == 0) unwritten = {unwritten, $sformatf(" 0x%03h", word)};
+      end
+      note($sformatf("writes by writable register:%s", written));
+      check(unwritten == "", {"writable registers never written:", unwritten});
+
       note($sformatf(
            "maximum slot variation over %0d frames: %0d cycles", frames, env.frame.slot_variation()
            ));
