@@ -84,6 +84,13 @@ Parameter sets
      - 16
      - 4,000 (3,500 in ``cng_level``)
      - Convergence and the floating-point comparison
+   * - odd
+     - 5
+     - 64
+     - 37
+     - 61
+     - 5,000
+     - A channel count that is not a power of two
 
 The ERLE runs use four channels, a short slot table and a strobe period fitted
 to their mode mix (two narrowband and two wideband channels, with room for the
@@ -95,6 +102,14 @@ The comfort-noise level runs on the same set, because the full 64 ms tail sets
 how long the far end must be quiet before the background is taken. The other
 processor tests run on the mid set, where the short tail converges in tens of
 milliseconds and the far end counts as quiet 4 ms after it stops.
+
+The odd set has five channels, an odd slot offset and an odd slot pitch, so
+that no channel field, bitmap or slot can rely on a power of two. TUSER channel
+numbers 5 to 31 name channels that the block does not have, and their channel
+words at 0x4A0 and above are unmapped. ``random_traffic`` sends a beat for such
+a channel in about one frame interval in four and fails when a run carries
+none. ``mode_mix`` sends beats for every one of the 27 numbers, on one stream
+and on both in one cycle, and reads one word of each of these channels.
 
 The processor bench runs with 4 channels of 16 taps (``nlp``) and with 32
 channels of 8 taps (``nlpwide``), so that every frame phase from 0 to 31 closes
@@ -134,19 +149,21 @@ Tests
      - Pass arithmetic, modes, saturation, fill masking and memory bus timing,
        at 1,024 and 8 taps
    * - ``basic``
-     - mid, ship
+     - mid, ship, odd
      - Reset values of every register, then a narrowband, a wideband, a frozen
        and a bypassed channel for six frames with every beat and register read
        compared, and the totals of Sout and Rout beats and the error counters
        at the end
    * - ``random_traffic``
-     - mid
+     - mid, odd
      - Random modes, freezes and bypasses, random and long stalls, register
        writes at random cycles and in T0-1 and T0, missing, duplicate, illegal
-       and unexpected beats, commanded clears and W1C writes of the flags. The
-       stalls must drop at least one sample
+       and unexpected beats, commanded clears and W1C writes of the flags. Below
+       32 channels a quarter of the unexpected beats name an illegal channel,
+       and the test fails when none was sent. The stalls must drop at least
+       one sample
    * - ``reset_mid_traffic``
-     - mid
+     - mid, odd
      - Reset during a pass, during a stalled output beat and from the cycle in
        which ``frame_strobe`` is high, each once, with a beat on each input and
        an APB access waiting through the reset. Both beats and the access
@@ -216,6 +233,15 @@ Tests
        each time with the write in T0-1, and to wideband again with the write
        in T0, which takes effect a strobe later with one swap of unexpected
        entries. No sample is missing after a switch
+   * - ``mode_mix``
+     - odd
+     - Narrowband and wideband channels side by side with the processor on,
+       and six writes of ``CH_WIDEBAND`` in T0-1, each of which moves channels
+       both ways at one strobe and sets bits above the channel count, which
+       must read as zero. Every beat's data, TUSER and slot is held to the
+       model, every frame sends exactly the beats of its mode mix, and no
+       switch leaves an underrun. ``PROTOCOL_COUNT`` equals the beats sent
+       for illegal channels
    * - ``frame_load_wb``
      - ship
      - ``FRAME_LOAD`` of 32 wideband channels in four frames against the
@@ -229,7 +255,11 @@ Tests
        T0-1 and T0, writes of the detector, NLP and tone registers within
        working ranges, random and long output stalls. A random ``FAR_FLOOR``
        write is never zero, because a zero floor counts silence as far-end talk
-       on every channel. Eleven channels keep their mode and carry near-end
+       on every channel. ``FINE_STEP`` takes a ``MU_FINE`` of 0x0C00 to 0x3000
+       and a TIME of 512 to 2,048, and ``FINE_RISE`` a RISE of 0.25 to 1.5 dB.
+       The tone registers that tune the filters to 2100 Hz are written with
+       their reset values. The test fails when a writable register of the map
+       was never written, and it prints the number of writes of each. Eleven channels keep their mode and carry near-end
        speech over far-end speech (three), an answer tone reversing every 100
        ms with the reversal window of ``TONE_TIMING`` near 8 to 12 blocks
        (three, one of them after far-end spurts that start with a 90 ms pause),
