@@ -159,8 +159,8 @@ Tests
      - Random modes, freezes and bypasses, random and long stalls, register
        writes at random cycles and in T0-1 and T0, missing, duplicate, illegal
        and unexpected beats, commanded clears and W1C writes of the flags. Below
-       32 channels a quarter of the unexpected beats name an illegal channel,
-       and the test fails when none was sent. The stalls must drop at least
+       32 channels a quarter of the frames carry one beat for an illegal
+       channel, and the test fails when none was sent. The stalls must drop at least
        one sample
    * - ``reset_mid_traffic``
      - mid, odd
