@@ -68,6 +68,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Repair hold with a margin
+# The routed parasitics lowered hold slack at BC by a few picoseconds against
+# the estimates that the clock-tree and global-route repairs time with, and
+# left mh_dtd at -5.1 ps on macro address pins, so the repairs aim 15 ps high.
+export HOLD_SLACK_MARGIN = 15
+
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
