@@ -67,8 +67,10 @@ First review
        is neither disabled nor frozen. Precedence is disable, freeze, clear,
        adapt.
      - ``clear_while_frozen``, and the tap-write invariant checker in every
-       top-level run. ``dtd_echo_jump`` for the echo-path jump during double
-       talk and ``tone_release`` for a commanded clear during a tone disable.
+       top-level run. ``clear_in_double_talk`` for a ``CH_CLEAR`` taken in
+       confirmed double talk, ``dtd_echo_jump`` for the echo-path jump during
+       double talk and ``tone_release`` for a commanded clear during a tone
+       disable.
    * - R6
      - Background level measured while residual echo is present reads about
        14 dB high, so comfort noise is too loud.

@@ -145,6 +145,15 @@ Tests
      - Reset during a pass, during a stalled output beat and in the strobe
        cycle, quiet ports during reset, an access on every port in the first
        cycle after it
+   * - ``reset_in_t0``
+     - mid
+     - Three resets that start in T0 of a strobe that would be accepted, a
+       single-cycle one whenever a write follows it and 12 to 30 cycles
+       otherwise. Quiet ports during reset, an access on every port in the
+       first cycle after it, and ``FRAME_COUNT``, ``IRQ_STATUS`` and
+       ``STROBE_ERR_COUNT`` read zero after it, so the strobe of that T0 leaves
+       no trace. Every beat and read of the three frames after each reset is
+       held to the model
    * - ``strobe_edge_beats``
      - mid
      - Beats in the cycle before T0 and in T0 of an accepted strobe, and a
@@ -227,6 +236,19 @@ Tests
    * - ``clear_while_frozen``
      - mid
      - A commanded clear while frozen and while bypassed is held until release
+   * - ``clear_in_double_talk``
+     - mid
+     - ``CH_CLEAR`` taken while confirmed double talk holds a narrowband and a
+       wideband channel, with at least 100 samples of hangover still to come.
+       Every pass until the double talk ends is HOLD_ZERO and follows a frozen
+       sample, and the channel reads HOLD_ZERO with CLEAR_PENDING, a zero
+       ``CH_L1`` and an unchanged ``CH_ERLE`` in every frame of that stretch,
+       with no EPC or divergence and no tap of the model changed. The first
+       pass that is neither disabled nor frozen is the CLEAR pass, the next
+       one adapts and ``CLEAR_PENDING`` then reads zero. A tap write in the
+       held stretch changes nothing at the ports, because the CLEAR pass
+       overwrites every tap, so the tap-write invariant checker is what
+       catches it
    * - ``clear_against_diverge``
      - mid
      - ``CH_CLEAR`` written in a frame whose last record of the channel
@@ -403,7 +425,19 @@ Tests
      - mid
      - An answer tone with phase reversals, started while comfort noise plays,
        switches the processor off and disables the canceller, and Sout
-       crossfades to Sin and then equals it
+       crossfades to Sin and then equals it. The gate is fully open long
+       before the first reversal, 450 ms into the tone
+   * - ``reversal_in_comfort_noise``
+     - mid
+     - A 2100 Hz tone on Rin that reverses every 100 ms starts while comfort
+       noise alone plays on a narrowband and a wideband channel, with
+       ``TONE_TIMING`` at REV_MIN 8, REV_MAX 12 and MIN_BLOCKS 8 and a RELEASE
+       of 64. ANSWER opens the gate, and the test fails unless the first valid
+       reversal comes while the residual weight is still below one (0.235 and
+       0.626 with seed 1). From ANSWER on the residual weight rises by RELEASE
+       in every sample, from the first disabled pass the canceller weight
+       falls by FADE, and the delivered Sout equals Sin from the sample at
+       which both ramps end and differs from it before
    * - ``cng_refit_timing``
      - mid
      - The first accepted refit of a narrowband and a wideband channel comes
@@ -672,11 +706,16 @@ last ``nlp_stat_valid``, and comfort noise plays while ``gate`` is set.
      - Illegal beats on both streams and an unexpected entry raise
        ``PROTOCOL_COUNT`` by three in one cycle
 
-Three points need directed stimulus. ``cng_restart`` reaches
+Every reset point counts a reset only after an edge at which ``rst_n`` was
+high, because ``$past`` returns random power-on values at the first edge and
+would otherwise count a reset at time zero.
+
+Four points need directed stimulus. ``cng_restart`` reaches
 ``c_processor_fit_lost`` and ``c_meet_restart_against_new_fit``, and
 ``clear_against_diverge`` reaches ``c_meet_clear_and_diverge``. ``meet_channel``
 reaches all three once more in one run, together with the four meeting points
-listed just above.
+listed just above. ``reset_in_t0`` alone reaches ``c_reset_in_t0``, because
+``reset_mid_traffic`` resets in the cycle before T0.
 
 The remaining rows of the specification's table of requests that meet are
 covered by the event points: two beats for one entry are an overrun, and a
@@ -774,6 +813,9 @@ These cases come from the design review, and each is now covered as follows.
      - ``tone_detect``
    * - An echo-path jump during double talk
      - ``dtd_echo_jump``
+   * - A clear requested during confirmed double talk
+     - ``clear_in_double_talk``
    * - A phase reversal while comfort noise plays
-     - ``nlp_reversal``
+     - ``reversal_in_comfort_noise``. ``nlp_reversal`` starts the tone while
+       comfort noise plays, but its gate is open again before the reversal.
 

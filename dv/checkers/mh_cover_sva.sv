@@ -482,25 +482,34 @@ module mh_cover_sva #(
   c_buffer_rout_register_held :
   cover property (@(posedge clk) disable iff (!rst_n) m_rout_tvalid && !m_rout_tready);
 
+  // Mark the first edge with rst_n high
+  // The power-on values of $past are random, so a reset counts only once the block has run.
+  logic ran_reg;
+
+  initial ran_reg = 1'b0;
+
+  always @(posedge clk) if (rst_n) ran_reg <= 1'b1;
+
   // Reset in each phase of the frame
   c_reset_in_t0 :
-  cover property (@(posedge clk) $fell(rst_n) && $past(frame_strobe));
+  cover property (@(posedge clk) ran_reg && $fell(rst_n) && $past(frame_strobe));
 
   c_reset_engine_busy :
-  cover property (@(posedge clk) $fell(rst_n) && $past(engine_busy));
+  cover property (@(posedge clk) ran_reg && $fell(rst_n) && $past(engine_busy));
 
   c_reset_record_in_tail :
-  cover property (@(posedge clk) $fell(rst_n) && $past(nlp_busy));
+  cover property (@(posedge clk) ran_reg && $fell(rst_n) && $past(nlp_busy));
 
   c_reset_during_slots :
-  cover property (@(posedge clk) $fell(rst_n) && $past(accepted_reg) && $past(since_accept_reg) <= LastSlot);
+  cover property (@(posedge clk)
+      ran_reg && $fell(rst_n) && $past(accepted_reg) && $past(since_accept_reg) <= LastSlot);
 
   c_reset_after_slots :
-  cover property (@(posedge clk)
+  cover property (@(posedge clk) ran_reg &&
       $fell(rst_n) && $past(accepted_reg) && !$past(engine_busy) && $past(since_accept_reg) > LastSlot);
 
   c_reset_output_stalled :
-  cover property (@(posedge clk) $fell(rst_n) && $past(m_sout_tvalid && !m_sout_tready));
+  cover property (@(posedge clk) ran_reg && $fell(rst_n) && $past(m_sout_tvalid && !m_sout_tready));
 
   // Access in the first cycle after reset
   c_reset_then_rin :

@@ -690,12 +690,16 @@ package mh_tb_tests_pkg;
 
   // Reset in a pass, during an output stall and before a strobe, then a transfer in the first cycle
   class mh_tb_test_reset_mid_traffic extends mh_tb_test;
+    localparam int InT0 = 3;
     bit [31:0] enable;
     bit [31:0] wideband;
     longint load;
+    bit in_t0;
 
-    function new();
-      super.new("reset_mid_traffic");
+    // With in_t0 set, every reset falls in T0 of a strobe that would be accepted
+    function new(string name = "reset_mid_traffic", bit in_t0 = 1'b0);
+      super.new(name);
+      this.in_t0 = in_t0;
     endfunction
 
     virtual function void configure();
@@ -726,6 +730,7 @@ package mh_tb_tests_pkg;
       case (kind)
         0: return "during a pass";
         1: return "during an output stall";
+        InT0: return "in T0";
         default: return "in the cycle before a strobe";
       endcase
     endfunction
@@ -782,6 +787,11 @@ package mh_tb_tests_pkg;
           stall_from = slot - rng.range(1, 8);
           start = slot + rng.range(1, env.slot_pitch - 2);
         end
+        InT0: begin
+          start = env.next_t0();
+          stall_from = start - 30;
+          if (write_first) length = 1;
+        end
         default: begin
           start = env.next_t0() - 1;
           stall_from = start - 30;
@@ -820,10 +830,12 @@ package mh_tb_tests_pkg;
         0: hit = start >= t0 + 2 && start < t0 + load;
         1: hit = env.frame.out_valid[Sout] && env.frame.out_valid[Rout] &&
             !env.sink[Sout].ready && !env.sink[Rout].ready && start > slot;
+        InT0: hit = env.last_strobe_pulse == start - 1 && start >= env.frame.last_slot_passed_at();
         default: hit = env.last_strobe_pulse == start;
       endcase
       if (kind == 1) detail = $sformatf(", entry %0d held since its slot T0+%0d", entry, slot - t0);
       else if (kind == 2) detail = $sformatf(", the next T0 is T0+%0d", start + 1 - t0);
+      else if (kind == InT0) detail = $sformatf(", frame_strobe was high in cycle %0d", start - 1);
       else detail = "";
       note($sformatf("reset %s at T0+%0d (cycle %0d, FRAME_LOAD %0d) for %0d cycles%s",
                      case_name(kind), start - t0, start, load, length, detail));
@@ -863,6 +875,12 @@ package mh_tb_tests_pkg;
       // Reset state before the next strobe
       expect_reg(`MH_REG_FRAME_COUNT, 0, "FRAME_COUNT after reset");
       expect_reg(channel_reg(0, `MH_REG_CH_STATE), 0, "CH_STATE after reset");
+
+      // The strobe of a reset T0 is neither accepted nor counted as ignored
+      if (kind == InT0) begin
+        expect_reg(`MH_REG_IRQ_STATUS, 0, "IRQ_STATUS after a reset in T0");
+        expect_reg(`MH_REG_STROBE_ERR_COUNT, 0, "STROBE_ERR_COUNT after a reset in T0");
+      end
       program_channels();
       check_quiet("after reset");
     endtask
@@ -880,9 +898,9 @@ package mh_tb_tests_pkg;
       start_run();
       traffic_frames(frames);
 
-      // Every case once, in an order and with transfers that follow the seed
+      // Every case once, or three resets in T0, in an order and with transfers that follow the seed
       for (int i = 0; i < 3; i++) begin
-        kind = int'((seed + longint'(i)) % 3);
+        kind = in_t0 ? InT0 : int'((seed + longint'(i)) % 3);
         write_first = ((seed + longint'(i)) % 2) == 0;
         if (write_first) note({"reset ", case_name(kind), ", with a write just after it"});
         else note({"reset ", case_name(kind), ", with a read just after it"});
