@@ -69,9 +69,9 @@ First review
      - ``clear_while_frozen`` and ``clear_against_diverge`` hold a
        ``CH_CLEAR`` under ``CH_FREEZE``, ``dtd_diverge`` holds a divergence
        clear under ``CH_FREEZE``, and ``tone_release`` holds a ``CH_CLEAR``
-       through a tone disable. The tap-write invariant checker runs in every
-       top-level run. No test requests a clear during confirmed double
-       talk, which freezes the pass by the same rule as ``CH_FREEZE``.
+       through a tone disable. ``clear_in_double_talk`` holds a ``CH_CLEAR``
+       taken in confirmed double talk. The tap-write invariant checker runs in
+       every top-level run.
    * - R6
      - Background level measured while residual echo is present reads about
        14 dB high, so comfort noise is too loud.
