@@ -164,10 +164,10 @@ printed, and they stand in the known issues below.
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
 | RTL line and branch coverage | 90% | 99.4% lines (784 of 789), 98.0% branches (902 of 920), over every test except `slot_2000`, measured before the fine step and the four newest tests and not measured again since. The exclusions and their reasons are in the test plan | `make coverage` |
 | Cover points of the test plan | every point hit | 82 points. 72 of the first 75 were hit over the runs above. The other three, the four meeting points and the three fine-step points were each seen hit in an instrumented run of `cng_restart`, `clear_against_diverge`, `meet_channel` or `dtd_fine`. A full `make coverage` has not been run on this tree | `make coverage` |
-| Cells and RAM macros, full size | | 252,902 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
-| Worst setup slack at the slow corner, before placement | 0 ps or more | +207 ps from `rst_n` to `s_apb_prdata`, through the unbuffered `rst_n` net (fanout 269), and +1,073 ps from a register or macro | `make synth` |
-| Netlist at 2 channels of 8 taps, `basic` against the reference model | passes | passes, 30 beats compared, 0 slot variation | `make gate` |
-| Netlist reset from unknown state in Icarus | every control output known after reset | all seven control outputs known in the first cycle after reset, and an APB read in that cycle completes | `make gate` |
+| Cells and RAM macros, full size | | 254,152 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
+| Worst setup slack at the slow corner, before placement | 0 ps or more | +552 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata[1]`, through the unbuffered `rst_n` net (fanout 104) and six gates of mh_regs, and +994 ps from a register or macro (a carry chain in mh_tone), 0 of 36,609 endpoints failing | `make synth` |
+| Netlist at 2 channels of 8 taps, `basic` against the reference model | passes | passes on 136,202 cells with 12 fakeram_256x64, 30 beats compared, 0 slot variation | `make gate` |
+| Netlist reset from unknown state in Icarus | every control output known after reset | after one reset cycle, all seven control outputs known in the first cycle after reset and in the 207 cycles checked after it, and an APB read in that first cycle completes | `make gate` |
 
 The ERLE figure is echo power over residual echo power, with the near-end noise
 removed as the specification defines it.
@@ -187,14 +187,14 @@ Synthesis by unit, at the slow corner before placement (`make synth`):
 
 | Unit | Cells | Macros | Worst slack | Worst slack from a register or macro |
 | --- | --- | --- | --- | --- |
-| mh_frame | 50,607 | 0 | +808 ps | +1,802 ps |
-| mh_mem | 6,151 | 32 | +751 ps | +1,839 ps |
-| mh_filt | 25,634 | 0 | +869 ps | +1,098 ps |
-| mh_norm | 37,896 | 0 | +693 ps | +1,255 ps |
-| mh_dtd | 13,814 | 1 | +652 ps | +1,513 ps |
-| mh_tone | 26,816 | 1 | +680 ps | +1,073 ps |
-| mh_nlp | 31,865 | 3 | +539 ps | +1,124 ps |
-| mh_regs | 60,119 | 0 | +618 ps | +1,531 ps |
+| mh_frame | 50,607 | 0 | +1,042 ps | +1,723 ps |
+| mh_mem | 6,151 | 32 | +1,104 ps | +1,839 ps |
+| mh_filt | 25,856 | 0 | +1,109 ps | +1,109 ps |
+| mh_norm | 37,950 | 0 | +1,005 ps | +1,255 ps |
+| mh_dtd | 14,958 | 1 | +1,007 ps | +1,513 ps |
+| mh_tone | 26,785 | 1 | +976 ps | +994 ps |
+| mh_nlp | 31,796 | 3 | +838 ps | +1,167 ps |
+| mh_regs | 60,049 | 0 | +1,072 ps | +1,474 ps |
 
 Layout by unit on ASAP7 at 2.604 ns, corners WC and BC (`make pnr`). The whole
 block at 2 channels of 64 taps still has 131,089 cells, because its datapaths
@@ -239,9 +239,6 @@ items below are open.
   fine step) had not finished either, and mh_dtd and mh_regs have not been laid
   out. Paths that pass straight through a unit (`rec_ready` to `rec_taken` in
   mh_filt) are false paths in the unit runs and are timed only by `make synth`.
-- The synthesis figures are from the RTL before the fine step, which adds two
-  registers to mh_regs, two context fields to mh_dtd and a step choice to
-  mh_norm.
 
 ## Limitations
 
