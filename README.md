@@ -99,8 +99,12 @@ reaches every unit, and collects the events and statistics.
 | Registers | `s_apb_*` | 32-bit APB slave with a 12-bit byte address |
 | Interrupt | `irq` | Level interrupt |
 
-The size is set by the parameters `NUM_CHANNELS`, `MAX_TAPS`, `SLOT_FIRST` and
-`SLOT_PITCH`. The port widths do not change with them.
+The size is set by the parameters `NUM_CHANNELS` (2 to 32, any count),
+`MAX_TAPS` (a power of two from 8 to 1,024), `SLOT_FIRST` and `SLOT_PITCH`,
+whose legal values the specification's Parameters section gives. The port
+widths do not change with them. An illegal set stops elaboration in every tool
+with the name of the rule that it breaks (`mh_lec_illegal_slot_table`, for
+example).
 
 Everything that is seen at the ports and registers is specified in the
 Mahina-LEC interface specification, which you will find in `doc/` together
@@ -144,7 +148,7 @@ printed, and they stand in the known issues below.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Slot variation over 2,000 frames of mixed traffic, shipped size | 0 cycles | 0 cycles over 168,035 delivered beats (357,958 compared, 157 dropped, 1,296 late) | `make test` (`slot_2000`) |
+| Slot variation over 2,000 frames of mixed traffic, shipped size | 0 cycles | 0 cycles over 169,886 delivered beats (535,027 compared, 324 dropped, 1,310 late) | `make test` (`slot_2000`) |
 | Frame load, 32 wideband channels | 36,000 cycles | 33,976 cycles | `make test` (`frame_load_wb`) |
 | ERLE after 1 s, white noise, ERL 6 to 20 dB, up to 40 ms delay | 30 dB | 34.7 to 41.4 dB (lowest 10 ms window after 1 s, four channels) | `make test` (`erle`) |
 | Fixed point against floating-point IPNLMS, every 10 ms window | within 1 dB | 0.61 dB largest difference | `make test` (`erle`, `ipnlms_float`) |
@@ -172,16 +176,20 @@ printed, and they stand in the known issues below.
 The ERLE figure is echo power over residual echo power, with the near-end noise
 removed as the specification defines it.
 
-The `slot_2000` run carried 566 missing samples, 312 duplicate beats, 582 swaps
-with unexpected entries, 579 input beats in T0-1 and 605 in T0, 11,050 register
-reads (615 in T0-1, 626 in T0 and 582 just after) and 3,710 writes (393 in T0-1
-and 366 in T0). Among the writes were about 300 each of enable, wideband,
-freeze, bypass and clear changes of random channels, 165 `CH_NLP_ENABLE` and
-143 `CH_TONE_ENABLE` writes and 309 detector and processor settings. The
-outputs saw random stalls and 36 long ones. The run also carried double talk in
-1,433 frames and three tone disables each of the processor and of the
-canceller. Comfort noise plays on every processor channel, with 959 to 2,223
-samples with the gate closed on the five undisturbed channels.
+The `slot_2000` run carried 652 missing samples, 360 duplicate beats, 565 swaps
+with unexpected entries, 588 input beats in T0-1 and 546 in T0, 10,856 register
+reads (576 in T0-1, 615 in T0 and 571 just after) and 3,760 writes (407 in T0-1
+and 402 in T0). Every writable register was written, 21 to 341 times each, and
+the test fails if one is not. Among the writes were about 300 each of enable,
+wideband, freeze, bypass and clear changes of random channels, 162
+`CH_NLP_ENABLE` and 155 `CH_TONE_ENABLE` writes and 294 detector settings,
+23 of them `FINE_STEP` and 41 `FINE_RISE`. The tone registers that tune the
+filters to 2100 Hz are written with their reset values only. The outputs saw
+random stalls and 37 long ones. The run also carried double talk in 1,299
+frames and three tone disables each of the processor and of the canceller.
+Comfort noise plays on every undisturbed processor channel, with 1,014 to 2,354
+samples with the gate closed and 918 to 2,191 with comfort noise alone on the
+five that ran all 2,000 frames undisturbed.
 
 Synthesis by unit, at the slow corner before placement (`make synth`):
 
@@ -255,8 +263,9 @@ These weaknesses were found and are not fixed.
 - `mh_tone_path` and `mh_nlp_refit` each multiply 25 by 25 bits in one
   pipeline stage, which is wider than the one 24x16 multiply per stage that the
   rest of the block keeps to. Synthesis shows positive slack for both.
-- No parameter set of the test list has a channel count that is not a power of
-  two.
+- The five-channel parameter set runs `basic`, `random_traffic`,
+  `reset_mid_traffic` and `mode_mix`. The other tests need eight channels or
+  more and run on the other sets only.
 - A loud near end keeps the detector's smoothed Sin power high, so the first
   far-end burst after it sees about 65 ms of false double talk at ERL 6 dB.
 - At the full tail lengths `dtd_fresh_delay` does not reproduce the training
@@ -272,8 +281,6 @@ These weaknesses were found and are not fixed.
   comfort noise, from the bias of 80-sample block estimates, so `cng_level`
   keeps a small margin to its limit of 0.1.
 - `STATUS.ENGINE_BUSY` and `FRAME_LOAD` are range-checked, not predicted.
-- `slot_2000` writes neither `FINE_STEP` nor `FINE_RISE`, to keep its seeded
-  sequence. `random_traffic` writes both.
 - At the shipped size every TUSER channel number is a legal channel, so
   `slot_2000` carries unexpected entries but no beat for an illegal channel.
 - The reflection-coefficient guard of the refit is reached only by the refit's
@@ -282,8 +289,14 @@ These weaknesses were found and are not fixed.
 - Two cover points read ports of the refit engine inside mh_nlp, so they follow
   a rename there.
 - Mutant M12 is waived because it hangs the simulator at time zero. M18's line
-  was rewritten with the register file's read path, so that row has left the
-  table.
+  was rewritten with the register file's read path, so its row stays in the
+  table and `make mutants` reports it as gone.
+- A tap written while a clear is held in double talk would not show at the
+  ports, because the clearing pass overwrites every tap. Only the tap-write
+  invariant checker catches it in `clear_in_double_talk`.
+- `reversal_in_comfort_noise` reverses the answer tone every 100 ms rather than
+  every 450 ms, so that the gate is still closing when the first reversal
+  comes without a longer run.
 - The gate-level `basic` run processes only 18 samples, starts from Verilator's
   random initial values rather than X, and binds no checkers.
 - The worst setup path before placement runs from the `rst_n` port, so it
