@@ -106,7 +106,11 @@ uses no RTL.
 The detector and tone tests run at the mid set with three to six channels
 enabled, so that the strobe period can be cut to 3,500 or 4,000 cycles and a
 second of channel time stays within about two minutes. The tone tests use the
-reset tone settings, with 10 ms blocks, and the mid tail of 4 ms.
+reset tone settings, with 10 ms blocks, and the mid tail of 4 ms. Each tone
+phase ends two blocks after the last decision that its checks judge. A tone
+without reversals therefore lasts 530 ms, past the last block in which a first
+reversal could count (REV_MAX blocks after its first block), and a release is
+awaited for 290 ms after the tone, 20 ms beyond the 27-block limit.
 ``dtd_fresh_delay`` runs at the erle set, because a 40 ms delay needs the full
 64 ms tail.
 
@@ -267,7 +271,9 @@ Tests
      - mid
      - Echo-path jump without double talk at MU 1/32, first with ``MU_EPC``
        equal to MU, then with the reset ``EPC_BOOST``: EPC declared, the raised
-       step used, and 20 dB ERLE reached sooner with it (both times printed)
+       step used, and 20 dB ERLE reached sooner with it (both times printed).
+       Each trial ends once both channels are back at 20 dB, or 400 ms after
+       the jump
    * - ``dtd_diverge``
      - mid
      - Path inverted at half gain under a zero step: divergence declared, the
@@ -330,10 +336,11 @@ Tests
        tap and is performed by the first active pass after the release
    * - ``tone_threshold``
      - mid
-     - 2100 Hz tone on Rin at -33 dBm0, the level threshold, on eight
-       narrowband channels that enter their 10 ms blocks at eight consecutive
-       phases: ``CH_TONE.ANSWER`` read during the tone and after it as the
-       model decides, no REVERSAL, and release within 400 ms of the tone end
+     - 2100 Hz tone on Rin at -33 dBm0, the level threshold, for 120 ms on
+       eight narrowband channels that enter their 10 ms blocks at eight
+       consecutive phases: ``CH_TONE.ANSWER`` read 100 ms into the tone and
+       after it as the model decides, no REVERSAL, and release within 290 ms
+       of the tone end
    * - ``nlp``
      - nlp, nlpwide
      - Every Sout write, its ``nlp_stat`` value and timing against the processor
@@ -398,7 +405,10 @@ Tests
      - The gate closes on far-end speech and opens at its end and on double
        talk, the processor switched off by ``CH_NLP_ENABLE`` and a bypass that
        fades Sout to Sin and back. No weight moves by more than its ramp step in
-       one sample, and a bypassed Sout equals Sin once the fade is over
+       one sample, and a bypassed Sout equals Sin once the fade is over. The
+       run has four phases of 200 ms, and the last one ends early once every
+       event that the checks count has been seen, channel 3 has faded back
+       and channel 2 has closed its gate again with the processor back on
    * - ``nlp_reversal``
      - mid
      - An answer tone with phase reversals, started while comfort noise plays,

@@ -17,6 +17,11 @@ package mh_tb_det_tests_pkg;
   localparam real AnswerLevelDbfs = -15.14;
   localparam real AnswerHz = 2100.0;
   localparam real ReversalMs = 450.0;
+  localparam real AnswerLimitMs = 80.0;
+  localparam real ReversalLimitMs = 30.0;
+  localparam real ReleaseLimitMs = 270.0;
+  localparam real RevMaxMs = 500.0;
+  localparam real BlockMarginMs = 20.0;
   localparam int Hangover = 200;
   localparam int FadeSamples = 100;
   localparam int ProgressFrames = 800;
@@ -564,6 +569,13 @@ package mh_tb_det_tests_pkg;
       set_watchdog(frames);
     endfunction
 
+    function bit both_reconverged(int jump_window[2]);
+      for (int c = 0; c < 2; c++) begin
+        if (window_reaching(c, jump_window[c] + 2, Reconverged) < 0) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
     // Converge on path A with MU 0.25 and EPC held off, slow the step, let EPC back in and
     // jump to path B
     task trial(int index, bit [31:0] boost, string label);
@@ -598,7 +610,14 @@ package mh_tb_det_tests_pkg;
         jump_sample[c] = watch.count(c);
         jump_window[c] = watch.windows(c);
       end
-      run_frames(measure, {label, ", after the jump to path B"});
+
+      // Measure until both channels are back at 20 dB, or up to the measure limit
+      for (int f = 1; f <= measure && !both_reconverged(jump_window); f++) begin
+        wait_frames(1);
+        if (f % ProgressFrames == 0) begin
+          note($sformatf("%s, after the jump to path B, %0d ms of %0d", label, f / 8, measure / 8));
+        end
+      end
       check_quiet({label, ", end"});
       for (int c = 0; c < 2; c++) begin
         found = window_reaching(c, jump_window[c] + 2, Reconverged);
@@ -1406,7 +1425,6 @@ package mh_tb_det_tests_pkg;
         void'(check_steps(c, mark[c], watch.count(c), FineShortTime, "with TIME 16"));
       end
       write_check(RegFineStep, ResetFineStep);
-      run_frames(400, "back at the reset TIME");
       check_quiet("end");
     endtask
   endclass
@@ -1423,6 +1441,10 @@ package mh_tb_det_tests_pkg;
   } mh_tb_tone_case_t;
 
   virtual class mh_tb_tone_test extends mh_tb_det_test;
+    // Keep a tone without reversals on through the last block in which a first reversal can
+    // count, REV_MAX blocks after the first tone block, and two blocks more
+    localparam real WatchedToneMs = 10.0 + RevMaxMs + BlockMarginMs;
+
     mh_tb_tone_case_t cases[MaxChannels];
     bit [31:0] masked;
     int tone_start[MaxChannels];
@@ -1486,12 +1508,13 @@ package mh_tb_det_tests_pkg;
             "channel %0d: REVERSAL %s, expected %s", channel,
             (reversal_at >= 0) ? "set" : "never set", cases[channel].reversal ? "set" : "never set"));
       if (answer_at >= 0 && cases[channel].answer) begin
-        check(ms_of(channel, answer_at - tone_start[channel]) <= 80.0, $sformatf(
+        check(ms_of(channel, answer_at - tone_start[channel]) <= AnswerLimitMs, $sformatf(
               "channel %0d: ANSWER %.1f ms after the tone start", channel,
               ms_of(channel, answer_at - tone_start[channel])));
       end
       if (reversal_at >= 0 && cases[channel].reversal) begin
-        check(reversal_at >= first_reversal && ms_of(channel, reversal_at - first_reversal) <= 30.0,
+        check(reversal_at >= first_reversal &&
+              ms_of(channel, reversal_at - first_reversal) <= ReversalLimitMs,
               $sformatf("channel %0d: REVERSAL %.1f ms after the first reversal", channel,
                         ms_of(channel, reversal_at - first_reversal)));
       end
@@ -1527,7 +1550,7 @@ package mh_tb_det_tests_pkg;
       delay = ms_of(channel, last + 1 - tone_end[channel]);
       note($sformatf("channel %0d: released %.1f ms after the end of the tone", channel, delay));
       check(last + 1 < watch.count(channel), $sformatf("channel %0d was never released", channel));
-      check(delay >= 250.0 - ms_of(channel, 1) - 0.01 && delay <= 270.0, $sformatf(
+      check(delay >= 250.0 - ms_of(channel, 1) - 0.01 && delay <= ReleaseLimitMs, $sformatf(
             "channel %0d: release %.1f ms after the tone, expected 25 to 27 quiet blocks", channel,
             delay));
     endfunction
@@ -1542,13 +1565,15 @@ package mh_tb_det_tests_pkg;
 
   // Answer tone with and without reversals on Rin and Sin, narrowband and wideband
   class mh_tb_test_tone_detect extends mh_tb_tone_test;
+    localparam int ToneMs = int'(WatchedToneMs);
+
     function new();
       super.new("tone_detect");
     endfunction
 
     virtual function void configure();
       super.configure();
-      frames = frames_of(plusarg_int("TONE_MS", 700) + 400) + 180;
+      frames = frames_of(plusarg_int("TONE_MS", ToneMs) + ReleaseLimitMs + 50.0) + 180;
       period_for(6);
       set_watchdog(frames);
     endfunction
@@ -1558,7 +1583,7 @@ package mh_tb_det_tests_pkg;
       int tone_ms;
       if (!require_sizes(8, 64, 32, 64)) return;
       wait_reset_done();
-      tone_ms = plusarg_int("TONE_MS", 700);
+      tone_ms = plusarg_int("TONE_MS", ToneMs);
       enable = 0;
       wideband = 32'h0C;
       tone_case(0, ToneRin, AnswerHz, AnswerLevelDbfs, 0.0, tone_ms, 1'b1, 1'b0);
@@ -1571,7 +1596,7 @@ package mh_tb_det_tests_pkg;
       align_blocks(40);
       start_tones();
 
-      for (int f = 1; f <= frames_of(tone_ms + 350); f++) begin
+      for (int f = 1; f <= frames_of(tone_ms + ReleaseLimitMs + BlockMarginMs); f++) begin
         wait_frames(1);
         if (f % 400 == 0) begin
           read_tones();
@@ -1591,13 +1616,18 @@ package mh_tb_det_tests_pkg;
 
   // Tones off frequency, too short, too weak or with reversals outside the window
   class mh_tb_test_tone_reject extends mh_tb_tone_test;
+    // Hold the tones until the reversal at 600 ms is past its detection time, and watch
+    // 50 ms after they end
+    localparam real ToneMs = 600.0 + ReversalLimitMs + BlockMarginMs;
+    localparam real TailMs = 50.0;
+
     function new();
       super.new("tone_reject");
     endfunction
 
     virtual function void configure();
       super.configure();
-      frames = frames_of(900) + 100;
+      frames = frames_of(ToneMs + TailMs + 50.0) + 100;
       period_for(7);
       set_watchdog(frames);
     endfunction
@@ -1607,17 +1637,17 @@ package mh_tb_det_tests_pkg;
       wait_reset_done();
       enable = 0;
       wideband = 32'h20;
-      tone_case(0, ToneRin, 2250.0, AnswerLevelDbfs, 0.0, 800.0, 1'b0, 1'b0);
-      tone_case(1, ToneSin, AnswerHz, -43.14, 0.0, 800.0, 1'b0, 1'b0);
+      tone_case(0, ToneRin, 2250.0, AnswerLevelDbfs, 0.0, ToneMs, 1'b0, 1'b0);
+      tone_case(1, ToneSin, AnswerHz, -43.14, 0.0, ToneMs, 1'b0, 1'b0);
       tone_case(2, ToneRin, AnswerHz, AnswerLevelDbfs, 0.0, 25.0, 1'b0, 1'b0);
-      tone_case(3, ToneRin, AnswerHz, AnswerLevelDbfs, 300.0, 800.0, 1'b1, 1'b0);
-      tone_case(4, ToneSin, AnswerHz, AnswerLevelDbfs, 600.0, 800.0, 1'b1, 1'b0);
-      tone_case(5, ToneRin, 1950.0, AnswerLevelDbfs, 0.0, 800.0, 1'b0, 1'b0);
+      tone_case(3, ToneRin, AnswerHz, AnswerLevelDbfs, 300.0, ToneMs, 1'b1, 1'b0);
+      tone_case(4, ToneSin, AnswerHz, AnswerLevelDbfs, 600.0, ToneMs, 1'b1, 1'b0);
+      tone_case(5, ToneRin, 1950.0, AnswerLevelDbfs, 0.0, ToneMs, 1'b0, 1'b0);
       for (int c = 0; c < 6; c++) plant_channel(c, FarWhite, 10.0, 1.0, -100.0);
       start(enable);
       run_frames(100, "far end before the tone");
       start_tones();
-      for (int f = 1; f <= frames_of(850); f++) begin
+      for (int f = 1; f <= frames_of(ToneMs + TailMs); f++) begin
         wait_frames(1);
         if (f % 400 == 0) begin
           read_tones();
@@ -1633,6 +1663,10 @@ package mh_tb_det_tests_pkg;
   class mh_tb_test_tone_release extends mh_tb_tone_test;
     localparam int Cleared = 0;
     localparam int Unmasked = 3;
+
+    // Read REVERSAL two blocks after its detection time
+    localparam real ReadMs = ReversalMs + ReversalLimitMs + BlockMarginMs;
+    localparam real ToneMs = WatchedToneMs;
     int converge;
 
     function new();
@@ -1642,7 +1676,7 @@ package mh_tb_det_tests_pkg;
     virtual function void configure();
       super.configure();
       converge = plusarg_int("CONVERGE", 1000);
-      frames = converge + frames_of(700 + 400) + 880;
+      frames = converge + frames_of(ToneMs + ReleaseLimitMs + BlockMarginMs) + 800 + 880;
       period_for(6);
       set_watchdog(frames);
     endfunction
@@ -1662,23 +1696,24 @@ package mh_tb_det_tests_pkg;
       wait_reset_done();
       enable = 0;
       wideband = 32'h06;
-      tone_case(Cleared, ToneSin, AnswerHz, AnswerLevelDbfs, ReversalMs, 700.0, 1'b1, 1'b1);
-      tone_case(1, ToneRin, AnswerHz, AnswerLevelDbfs, ReversalMs, 700.0, 1'b1, 1'b1);
-      tone_case(2, ToneRin, AnswerHz, AnswerLevelDbfs, 0.0, 700.0, 1'b1, 1'b0);
-      tone_case(Unmasked, ToneRin, AnswerHz, AnswerLevelDbfs, ReversalMs, 700.0, 1'b1, 1'b1);
+      tone_case(Cleared, ToneSin, AnswerHz, AnswerLevelDbfs, ReversalMs, ToneMs, 1'b1, 1'b1);
+      tone_case(1, ToneRin, AnswerHz, AnswerLevelDbfs, ReversalMs, ToneMs, 1'b1, 1'b1);
+      tone_case(2, ToneRin, AnswerHz, AnswerLevelDbfs, 0.0, ToneMs, 1'b1, 1'b0);
+      tone_case(Unmasked, ToneRin, AnswerHz, AnswerLevelDbfs, ReversalMs, ToneMs, 1'b1, 1'b1);
       for (int c = 0; c < 4; c++) plant_channel(c, FarWhite, 10.0, 1.0, -100.0);
       start(enable);
       run_frames(converge, "converging before the tone");
       check_quiet("converged");
       align_blocks(0);
       start_tones();
-      run_frames(frames_of(560), "tone");
+      run_frames(frames_of(ReadMs), "tone");
       check_quiet("after the first reversal");
       wait_frames(1);
       for (int c = 0; c < 4; c++) begin
         read(channel_reg(c, `MH_REG_CH_TONE), value);
         check(value[1] == cases[c].reversal, $sformatf(
-              "channel %0d: CH_TONE %s 90 ms after the first reversal", c, mh_tb_hex(value)));
+              "channel %0d: CH_TONE %s %.0f ms after the first reversal", c, mh_tb_hex(value),
+              ReadMs - ReversalMs));
       end
 
       // Clear channel 0 while disabled and take channel 3 out of the tone disabler
@@ -1705,7 +1740,8 @@ package mh_tb_det_tests_pkg;
             Unmasked));
 
       // Let the tones end and the channels release, far end still silent
-      run_frames(frames_of(140 + 300), "tone end and release");
+      run_frames(frames_of(ToneMs - ReadMs + ReleaseLimitMs + BlockMarginMs),
+                 "tone end and release");
       check_quiet("released");
       read_channel(Cleared, state, l1);
       check(state[`MH_STATE_CLEAR_PENDING] && mode_of(state) == `MH_MODE_HOLD_ZERO &&
@@ -1720,8 +1756,12 @@ package mh_tb_det_tests_pkg;
         plant = plant_of(c);
         plant.set_far_kind(FarWhite);
       end
+
+      // Stop once the cleared channel has reconverged, or after 100 ms
       window_mark = watch.windows(Cleared);
-      run_frames(800, "far end back");
+      for (int f = 1; f <= 800 && window_reaching(Cleared, window_mark, Reconverged) < 0; f++) begin
+        wait_frames(1);
+      end
       check_quiet("end");
       first_active = -1;
       for (int n = clear_sample; n < watch.count(Cleared); n++) begin
@@ -1746,8 +1786,11 @@ package mh_tb_det_tests_pkg;
   // Answer tone on Rin at exactly the level threshold, entering its blocks at eight phases
   class mh_tb_test_tone_threshold extends mh_tb_tone_test;
     localparam real ThresholdDbfs = AnswerLevelDbfs - 21.0;
-    localparam real ToneMs = 300.0;
     localparam int AnswerBit = 0;
+
+    // Read ANSWER two blocks after its detection time, two blocks before the tone ends
+    localparam real ReadMs = AnswerLimitMs + BlockMarginMs;
+    localparam real ToneMs = ReadMs + BlockMarginMs;
 
     function new();
       super.new("tone_threshold");
@@ -1755,7 +1798,7 @@ package mh_tb_det_tests_pkg;
 
     virtual function void configure();
       super.configure();
-      frames = 100 + 8 + frames_of(ToneMs + 400.0);
+      frames = 100 + 80 + 8 + frames_of(ToneMs + ReleaseLimitMs + BlockMarginMs) + 100;
       period_for(8);
       set_watchdog(frames);
     endfunction
@@ -1804,10 +1847,11 @@ package mh_tb_det_tests_pkg;
       note($sformatf("2100 Hz at %.2f dBm0 on Rin of channels 0 to 7 for %.0f ms",
                      ThresholdDbfs + 3.14, ToneMs));
 
-      // Read ANSWER of every channel well inside the tone
-      run_frames(frames_of(ToneMs - 50.0), "tone at the threshold");
+      // Read ANSWER of every channel inside the tone, and again once every channel must have
+      // been released
+      run_frames(frames_of(ReadMs), "tone at the threshold");
       read_answers();
-      run_frames(frames_of(400.0), "tone ended");
+      run_frames(frames_of(ToneMs - ReadMs + ReleaseLimitMs + BlockMarginMs), "tone ended");
       check_quiet("end");
       read_answers();
 
@@ -1822,7 +1866,8 @@ package mh_tb_det_tests_pkg;
         // Check only that the tone is released, because at this level a tone block may
         // not count as a signal, which starts TONE_RELEASE before the tone ends.
         check(!watch.samples[c][watch.count(c)-1].answer, $sformatf(
-              "channel %0d: ANSWER still set 400 ms after the tone", c));
+              "channel %0d: ANSWER still set %.0f ms after the tone", c,
+              ReleaseLimitMs + BlockMarginMs));
       end
       note($sformatf("%0d of 8 channels raised ANSWER at the threshold", answered));
     endtask

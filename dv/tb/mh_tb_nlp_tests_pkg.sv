@@ -518,6 +518,16 @@ package mh_tb_nlp_tests_pkg;
       super.new("nlp_gating");
     endfunction
 
+    // Every event that the end checks count has been seen, channel 3 has faded back to the
+    // residual, and channel 2 has closed its gate again since the release
+    function bit all_seen(longint closed);
+      for (int c = 0; c < 4; c++) begin
+        if (cng.closings[c] == 0 || cng.opened_by_far[c] == 0) return 1'b0;
+      end
+      return cng.opened_by_talk[0] > 0 && cng.opened_by_talk[1] > 0 &&
+          cng.last[3].nlp.v == WeightUnity && cng.closings[2] > closed;
+    endfunction
+
     virtual function void configure();
       super.configure();
       frames = plusarg_int("FRAMES", 6400);
@@ -530,6 +540,8 @@ package mh_tb_nlp_tests_pkg;
       bit [31:0] wideband;
       mh_plant_channel plant;
       int segment;
+      int waited;
+      longint closed;
 
       if (!require_sizes(8, 64, 32, 64)) return;
       wait_reset_done();
@@ -572,9 +584,13 @@ package mh_tb_nlp_tests_pkg;
       write_check(`MH_REG_CH_BYPASS, 32'h08);
       run_frames(segment, "processor off and bypass");
       note("processor on and bypass released");
+      closed = cng.closings[2];
       write_check(`MH_REG_CH_NLP_ENABLE, enable);
       write_check(`MH_REG_CH_BYPASS, 32'h00);
-      run_frames(segment, "released");
+
+      // End the last segment once everything it must show has happened
+      for (waited = 0; waited < segment && !all_seen(closed); waited++) wait_frames(1);
+      note($sformatf("released for %0d ms", waited / 8));
       check_quiet("end");
 
       for (int c = 0; c < 4; c++) begin
@@ -605,6 +621,10 @@ package mh_tb_nlp_tests_pkg;
   // Answer tone with phase reversals arriving while comfort noise plays
   class mh_tb_test_nlp_reversal extends mh_tb_nlp_test;
     localparam int Tone = 0;
+
+    // Run the tone until its first reversal at 450 ms is past the 30 ms detection limit,
+    // the 64-sample crossfade and 100 samples of Sin, and two blocks more
+    localparam int ToneFrames = 8 * (450 + 30 + 20) + 64 + 100;
     int settle;
     int min_blocks;
 
@@ -616,7 +636,7 @@ package mh_tb_nlp_tests_pkg;
       super.configure();
       settle = plusarg_int("SETTLE", 1600);
       min_blocks = plusarg_int("MIN_BLOCKS", 5);
-      frames = plusarg_int("FRAMES", 4400);
+      frames = plusarg_int("FRAMES", ToneFrames);
       half_period();
       set_watchdog(settle + frames + 2008);
     endfunction
