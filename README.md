@@ -215,10 +215,11 @@ size.
 | mh_filt | shipped | 25,855 | 0 | 3,411 um2 | 42.6% | +726 ps | +53 ps | +1,078 ps | +23 ps | 25,941 of 25,941 | 0 |
 | mh_frame | 16 channels | 25,907 | 0 | 3,689 um2 | 41.7% | +297 ps | +95 ps | +803 ps | +46 ps | 25,821 of 25,821 | 0 |
 | mh_tone | shipped | 27,475 | 1 | 4,281 um2 | 42.6% | +169 ps | +79 ps | +356 ps | +18 ps | 27,725 of 27,725 | 0 |
+| mh_dtd | shipped | 13,219 | 1 | 2,575 um2 | 40.7% | +313 ps | +59 ps | +423 ps | +7 ps | 13,487 of 13,487 | 0 |
 
 ## Known issues
 
-This is not yet a release: five units have not passed layout, and the
+This is not yet a release: four units have not passed layout, and the
 items below are open.
 
 - `make test` misses the ten-minute aim. It took 24.4 minutes on six cores,
@@ -232,21 +233,29 @@ items below are open.
   (439 s of CPU for the shipped size and 300 s for mid) and the instrumented
   runs at the erle size (`erle` 694 s, `cng_level` 495 s, `pulse_far_end`
   291 s) dominate, beside `make formal` at 445 s.
-- Layout has passed for mh_filt, mh_tone and mh_frame (16 channels), which
-  were timed with port budgets from the ideal clock edge. mh_mem missed on its
-  first attempt (-399 ps setup at WC after clock-tree synthesis, 111 hold
-  violations), because its flops were clocked up to 1.26 ns after the edge and
-  650 ps after its macros, while the port budgets started at the ideal edge.
-  The second attempt measures every port budget from the clock at a flop of
-  the unit and places the macros in two facing rows. It reached global routing
-  with +7.6 ps setup and +4.1 ps hold at WC, and +500 ps setup and -4.2 ps hold
-  (one endpoint) at BC, with global-route parasitics. Its detailed routing
-  needs about 8 GB and had not finished when these figures were taken. mh_nlp
-  (+7.6 ps setup and +3.7 ps hold at WC after global routing) and mh_norm
-  (+170 ps setup and +27.6 ps hold after clock-tree synthesis, RTL before the
-  fine step) had not finished either, and mh_dtd and mh_regs have not been laid
-  out. Paths that pass straight through a unit (`rec_ready` to `rec_taken` in
-  mh_filt) are false paths in the unit runs and are timed only by `make synth`.
+- Layout has passed for mh_filt, mh_tone, mh_frame (16 channels) and mh_dtd.
+  The first three were timed with port budgets from the ideal clock edge.
+  mh_dtd passed on its second attempt, after its first missed hold at BC on
+  three macro address pins by up to 5.1 ps, because routing lowered the hold
+  slack below the estimate that the repairs had met. The flow now repairs hold
+  with a 15 ps margin for every unit. Paths that pass
+  straight through a unit (`rec_ready` to `rec_taken` in mh_filt) are false
+  paths in the unit runs and are timed only by `make synth`.
+- mh_mem has missed layout after two attempts. The first ended at -399 ps setup
+  at WC after clock-tree synthesis, with 111 hold violations, because its flops
+  were clocked up to 1.26 ns after the edge and 650 ps after its macros while
+  the port budgets started at the ideal edge. The second measures every port
+  budget from the clock at a flop of the unit and places the 32 macros in two
+  facing rows. Its best figures are +7.6 ps setup and +4.1 ps hold at WC after
+  global routing. Its detailed router left 5,356 violations after the first
+  iteration and grew past 12 GB, and the out-of-memory killer stopped it in
+  the second, beside another router and a CI run, as it had stopped the two
+  earlier routes of this floorplan. No route of it has finished.
+- mh_norm reached global routing with +53.2 ps setup at WC and no hold
+  violation, and its detailed router had 733 violations left after its second
+  iteration when the out-of-memory killer stopped it at 12 GB, beside another
+  router and a CI run. mh_nlp reached global routing in an earlier run with
+  +7.6 ps setup and +3.7 ps hold at WC. mh_regs has not been laid out.
 
 ## Limitations
 
