@@ -162,12 +162,12 @@ printed, and they stand in the known issues below.
 | Echo-path jump, time to 20 dB ERLE with the raised step and with MU alone | | 80 and 320 ms narrowband, 50 and 330 ms wideband | `make test` (`dtd_epc`) |
 | Echo-path jump during double talk, time to 20 dB after the double talk | | 70 ms narrowband, 50 ms wideband, no tap written while frozen | `make test` (`dtd_echo_jump`) |
 | False double talk in the first far-end burst after a loud near end, ERL 6 dB | | 64.8 ms (467 samples flagged) | `make test` (`dtd_clipped_silent_far`) |
-| `make test` on 8 cores | 10 minutes | 24.4 minutes on 6 free cores with a CI run on the other two, 57 passed. `slot_2000` alone took 1,241 s (1,123 s of CPU) | `make test` |
-| Whole CI run on 2 cores | 60 minutes | Not finished. After 99 minutes lint, elab, formal and the mutant table had passed and 13 of 55 simulations had passed, with the other six cores loaded by builds and layout runs | `taskset -c 0,1 bash .ci/run` |
-| Mutants | every row killed or proved | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 left the table (its line was rewritten), of 31 rows | `make mutants` |
+| `make test` on 8 cores | 10 minutes | Not measured alone on this tree of 62 tests. The last measurement, of 57 tests, took 24.4 minutes on 6 free cores with a CI run on the other two | `make test` |
+| Whole CI run | 110 CPU-minutes, and 80 minutes on 2 idle cores | Not met. One run of this tree passed (64 passed, 0 failed) in 104.7 minutes and 305.8 CPU-minutes (17,937 s user, 409 s system) on 4 cores and later 7, while two layouts and other builds loaded the machine, which inflates CPU time. It was not timed on 2 idle cores. `slot_2000` took 1,020 s of CPU in it | `time bash .ci/run` |
+| Mutants | every row killed or proved | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 reported gone (its line was rewritten), of 31 rows | `make mutants` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
-| RTL line and branch coverage | 90% | 99.4% lines (784 of 789), 98.0% branches (902 of 920), over every test except `slot_2000`, measured before the fine step and the four newest tests and not measured again since. The exclusions and their reasons are in the test plan | `make coverage` |
-| Cover points of the test plan | every point hit | 82 points. 72 of the first 75 were hit over the runs above. The other three, the four meeting points and the three fine-step points were each seen hit in an instrumented run of `cng_restart`, `clear_against_diverge`, `meet_channel` or `dtd_fine`. A full `make coverage` has not been run on this tree | `make coverage` |
+| RTL line and branch coverage | 90% | 99.4% lines (788 of 793), 98.0% branches (913 of 932), over every test except `slot_2000`. The exclusions and their reasons are in the test plan | `make coverage` |
+| Cover points of the test plan | every point hit | 82 of 82 hit over the same runs | `make coverage` |
 | Cells and RAM macros, full size | | 254,152 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
 | Worst setup slack at the slow corner, before placement | 0 ps or more | +552 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata[1]`, through the unbuffered `rst_n` net (fanout 104) and six gates of mh_regs, and +994 ps from a register or macro (a carry chain in mh_tone), 0 of 36,609 endpoints failing | `make synth` |
 | Netlist at 2 channels of 8 taps, `basic` against the reference model | passes | passes on 136,202 cells with 12 fakeram_256x64, 30 beats compared, 0 slot variation | `make gate` |
@@ -228,11 +228,14 @@ items below are open.
   assertion per cycle), 19% in the bound checkers, 10% in the RTL and 1.5% in
   the testbench classes. Two Verilator threads cost about four times the CPU,
   so they are not used.
-- `.ci/run` on 2 cores exceeds 60 minutes. After the mutants moved to shared
-  base builds and `slot_2000` to its plain binary, the ten instrumented builds
-  (439 s of CPU for the shipped size and 300 s for mid) and the instrumented
-  runs at the erle size (`erle` 694 s, `cng_level` 495 s, `pulse_far_end`
-  291 s) dominate, beside `make formal` at 445 s.
+- `.ci/run` exceeds 110 CPU-minutes. A run of the earlier tree of 55
+  simulations on an idle 8-core machine took 222 CPU-minutes. The tone,
+  echo-path-change, fine-step and processor tests now end at their last check,
+  which cuts 4% to 36% of their simulated cycles. Measured but not yet in the
+  flow: `--coverage-user` alone about doubles a plain run (`tone_threshold`
+  118 s plain and 235 s with cover points only, on a loaded machine), and an
+  instrumented mid build takes 177 s of CPU at -O1 against 300 s at -O2, with
+  the same run time and coverage data for `cng_restart`.
 - Layout has passed for mh_filt, mh_tone, mh_frame (16 channels) and mh_dtd.
   The first three were timed with port budgets from the ideal clock edge.
   mh_dtd passed on its second attempt, after its first missed hold at BC on
