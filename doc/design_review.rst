@@ -5,7 +5,8 @@ The architecture was reviewed before any RTL was written, by reviewers who had
 only the requirements and the plan, and again later against the plan and the
 requirements. Each finding below is a concrete failing case. The table gives
 its severity, the fix now in the specification and the test or run that covers
-it. Tests are the ``make test`` test names.
+it. Tests are the names that ``make test`` runs and summarizes, which include
+the Python checks ``ipnlms_float`` and ``cng_check``.
 
 First review
 ------------

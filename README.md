@@ -50,18 +50,21 @@ frame_strobe -->|->| mh_frame                                                   
 
 Samples enter `mh_frame`, which stores each beat by channel and subframe and
 sorts the captured half at every accepted strobe. It then starts one job per
-expected sample. `mh_mem` reads the channel's coefficients and history two taps
-per cycle, and `mh_filt` updates each coefficient and uses it for the echo
+expected sample, each only once `mh_norm` has written the step scalars of its
+channel. `mh_mem` reads the channel's coefficients and history two taps per
+cycle, and `mh_filt` updates each coefficient and uses it for the echo
 estimate in the same pass. The pass record goes to the four tail units.
 `mh_norm` tracks the far-end energy and computes the next step scalars,
 `mh_dtd` and `mh_tone` decide whether the next pass adapts, holds or is
 disabled, and `mh_nlp` writes the final Sout back to `mh_frame`, which sends
-Sout and Rout in the channel's slot. `mh_regs` holds the configuration, which
-reaches every unit, and collects the events and statistics.
+Sout and Rout in the channel's slot. The engine counts as idle, and the next
+strobe can be accepted, only once `mh_nlp` has finished its last record and any
+comfort-noise refit. `mh_regs` holds the configuration, which reaches every
+unit, and collects the events and statistics.
 
 ## Features
 
-- 32 channels, narrowband or wideband per channel, 64 ms tail.
+- Up to 32 channels, narrowband or wideband per channel, 64 ms tail.
 - IPNLMS with the true x'Gx normalization, one pass per sample that updates
   each coefficient with e(n-1) and then uses it for y(n), two taps per cycle.
 - 24-bit coefficients and 16-bit history in single-port banks with staggered
@@ -76,15 +79,21 @@ reaches every unit, and collects the events and statistics.
   leaves in the coefficients. A clear, a divergence or an echo-path change
   returns the channel to the full step.
 - Answer-tone detection on Rin and Sin by Goertzel filters, with phase-reversal
-  detection, which switches off the nonlinear processor or the whole canceller.
+  detection, which switches off the nonlinear processor or the whole canceller
+  of a channel. The frequency, level and timing come from registers, and the
+  reset values detect the 2100 Hz answer tone and its 450 ms reversals.
 - Nonlinear processor with attenuation ramps and crossfades, background
   tracking in near-end silence, and comfort noise from an LFSR through a
   sixth-order all-pole filter. The filter is refitted every 10 ms by fixed-point
   Levinson-Durbin from a per-channel average of normalized block
   autocorrelations, and a refit ends at most 249 cycles after its block closes.
 - Fixed output slots, shadowed APB configuration taking effect at the strobe,
-  underrun, overrun, drop and late-handshake accounting, and detector and tone
-  events posted at the next accepted strobe, all with exact event timing.
+  underrun, overrun, protocol-error, drop and late-handshake accounting, and
+  detector and tone events posted at the next accepted strobe, all with exact
+  event timing.
+- Per-channel ERL, ERLE, far-end power, L1 norm, state and tone statistics
+  snapshotted at every accepted strobe, free-running event counters without a
+  clear, and a level interrupt with a sticky, maskable status.
 
 ## Interfaces
 
@@ -148,30 +157,38 @@ printed, and they stand in the known issues below.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Slot variation over 2,000 frames of mixed traffic, shipped size | 0 cycles | 0 cycles over 169,886 delivered beats (535,027 compared, 324 dropped, 1,310 late) | `make test` (`slot_2000`) |
-| Frame load, 32 wideband channels | 36,000 cycles | 33,976 cycles | `make test` (`frame_load_wb`) |
-| ERLE after 1 s, white noise, ERL 6 to 20 dB, up to 40 ms delay | 30 dB | 34.7 to 41.4 dB (lowest 10 ms window after 1 s, four channels) | `make test` (`erle`) |
-| Fixed point against floating-point IPNLMS, every 10 ms window | within 1 dB | 0.61 dB largest difference | `make test` (`erle`, `ipnlms_float`) |
-| Comfort-noise level against the near-end background, ERL 6 dB, far-end spurts | within 2 dB | -0.47 to +0.71 dB (two narrowband and two wideband channels) | `make test` (`cng_level`) |
-| Comfort-noise shape, lags 1 and 2 against the background | within 0.1 | 0.085 largest difference (seed 1), 0.075 on seeds 2 to 4 | `make test` (`cng_level`) |
-| Refit end after the closing record | 1,000 cycles | at most 249 cycles by construction, 243 to 244 measured | `make test` (`nlp`, `refit`) |
-| Channels enabled ahead of a 40 ms echo, ERL 6 dB, noise 50 dB below the far end | 30 dB after 1 s | 37.7 and 37.7 dB lowest 10 ms window after 1 s, 30 dB first reached at 420 to 530 ms | `make test` (`dtd_fresh_delay`) |
-| The same with noise 30 dB below the far end | 30 dB after 1 s | 30.6 and 30.4 dB lowest window (mean 32.5 and 32.2 dB), 30 dB first reached at 540 and 700 ms | `make test` (`dtd_fresh_delay`) |
-| Pulse-train far end (voiced speech), ERLE in the last 100 ms | converges | 44.8 to 48.0 dB | `make test` (`pulse_far_end`) |
-| Fine step at the mid size, noise 30 dB below the far end | | set 370 ms (narrowband) and 248 ms (wideband) after enable, and 314 ms after a clear | `make test` (`dtd_fine`) |
-| Echo-path jump, time to 20 dB ERLE with the raised step and with MU alone | | 80 and 320 ms narrowband, 50 and 330 ms wideband | `make test` (`dtd_epc`) |
-| Echo-path jump during double talk, time to 20 dB after the double talk | | 70 ms narrowband, 50 ms wideband, no tap written while frozen | `make test` (`dtd_echo_jump`) |
-| False double talk in the first far-end burst after a loud near end, ERL 6 dB | | 64.8 ms (467 samples flagged) | `make test` (`dtd_clipped_silent_far`) |
+| Slot variation over 2,000 frames of mixed traffic, shipped size | zero cycles of variation in any channel's output slot | 0 cycles over 169,886 delivered beats (535,027 compared, 324 dropped, 1,310 late) | `make test` (`slot_2000`) |
+| Output slot against the slot table, same run | exactly one frame plus a per-channel constant after the strobe | 0 cycles from the slot table `T0 + SLOT_FIRST + (2c + s) * SLOT_PITCH` on every delivered beat, each with the sample that the model places in that slot | `make test` (`slot_2000`) |
+| Frame load, 32 wideband channels | within 36,000 of the 48,000 cycles | 33,976 cycles in each of four frames, which is 32,768 cycles for the 65,536 tap updates and 1,208 of overhead | `make test` (`frame_load_wb`) |
+| ERLE after 1 s, white noise, sparse paths, ERL 6 to 20 dB, 10 to 40 ms delay, near-end noise 50 dB below the far end | at least 30 dB after 1 s of white-noise far end | 34.7 to 41.4 dB (lowest 10 ms window after 1 s, four channels). The conventional ratio of Sin power to error power, which the noise caps, averages 28.8 to 40.7 dB over the same windows | `make test` (`erle`) |
+| Fixed point against floating-point IPNLMS | within 1 dB of a floating-point IPNLMS at every 10 ms | 0.61 dB largest difference over the 469 windows of 480 that carry echo. The first 1 to 4 windows of each channel end before its echo arrives and are not compared | `make test` (`erle`, `ipnlms_float`) |
+| Comfort-noise level against the near-end background, ERL 6 dB, far-end spurts | within 2 dB of the measured near-end background | -0.47 to +0.71 dB (two narrowband and two wideband channels) | `make test` (`cng_level`) |
+| Comfort-noise shape, normalized lags 1 and 2 against the background | none (the test allows 0.1) | 0.085 largest difference. Seeds 2 to 4, which are not in the test list, gave at most 0.075 on an earlier tree | `make test` (`cng_level`) |
+| Refit end after the closing record | no more than 1,000 cycles (specification) | 243 to 244 cycles in the processor bench with the reciprocal timing of the block, within the 249 cycles that the specification derives. Under random reciprocal stalls the bench saw up to 252 | `make test` (`nlp`) |
+| Six-order refit from its start | 233 cycles plus one for each cycle that a request waits (specification) | exactly that on all 801 six-order fits of two seeds | `make test` (`refit`) |
+| Processor Sout after `rec_taken` | no later than 180 cycles (specification) | 130 cycles at most, with the other tail units answering at random within their budgets | `make test` (`nlp`) |
+| Channels enabled ahead of a 40 ms echo, ERL 6 dB, noise 50 dB below the far end | at least 30 dB after 1 s of white-noise far end | 37.7 and 37.7 dB lowest 10 ms window after 1 s, 30 dB first reached at 420 to 530 ms | `make test` (`dtd_fresh_delay`) |
+| The same with noise 30 dB below the far end | none (the test holds it to 30 dB) | 30.6 and 30.4 dB lowest window (mean 32.5 and 32.2 dB), 30 dB first reached at 540 and 700 ms | `make test` (`dtd_fresh_delay`) |
+| Pulse-train far end (voiced speech), ERLE in the last 100 ms | none (the test holds every window to 20 dB) | 44.8 to 48.0 dB | `make test` (`pulse_far_end`) |
+| Fine step at the mid size, noise 30 dB below the far end | none | set 370 ms (narrowband) and 248 ms (wideband) after enable, and 314 ms after a clear | `make test` (`dtd_fine`) |
+| Echo-path jump, time to 20 dB ERLE with the raised step and with MU alone | none | 80 and 320 ms narrowband, 50 and 330 ms wideband | `make test` (`dtd_epc`) |
+| Echo-path jump during double talk, time to 20 dB after the double talk | none | 70 ms narrowband, 50 ms wideband, no tap written while frozen | `make test` (`dtd_echo_jump`) |
+| False double talk in the first far-end burst after a loud near end, ERL 6 dB | none | 64.8 ms (467 samples flagged) | `make test` (`dtd_clipped_silent_far`) |
+| Answer tone at -12 dBm0 with the reset tone settings, ANSWER after the tone start | none | 44.9 ms (`tone_detect`) and 49.9 ms (`tone_release`) on every channel | `make test` (`tone_detect`, `tone_release`) |
+| The same, REVERSAL after the first phase reversal, 450 ms into the tone | none | 14.9 ms for a reversal in mid-block, 9.9 ms for one at a block edge | `make test` (`tone_detect`, `tone_release`) |
+| The same, release after the end of the tone (`TONE_RELEASE` of 250 ms) | none | 249.9 to 259.9 ms | `make test` (`tone_detect`, `tone_release`) |
+| Tone at the -33 dBm0 threshold, eight channels at eight block phases | none | ANSWER on 1 of 8 channels, each channel as the model decides | `make test` (`tone_threshold`) |
+| Tones 150 Hz off, 7 dB under the threshold or 25 ms long, and reversals every 300 or 600 ms | none | no ANSWER for the first three and no REVERSAL for the last two | `make test` (`tone_reject`) |
 | `make test` on 8 cores | 10 minutes | Not measured alone on this tree of 62 tests. The last measurement, of 57 tests, took 24.4 minutes on 6 free cores with a CI run on the other two | `make test` |
 | Whole CI run | 110 CPU-minutes, and 80 minutes on 2 idle cores | Not met. One run of this tree passed (64 passed, 0 failed) in 104.7 minutes and 305.8 CPU-minutes (17,937 s user, 409 s system) on 4 cores and later 7, while two layouts and other builds loaded the machine, which inflates CPU time. It was not timed on 2 idle cores. `slot_2000` took 1,020 s of CPU in it | `time bash .ci/run` |
 | Mutants | every row killed or proved | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 reported gone (its line was rewritten), of 31 rows | `make mutants` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
 | RTL line and branch coverage | 90% | 99.4% lines (788 of 793), 98.0% branches (913 of 932), over every test except `slot_2000`. The exclusions and their reasons are in the test plan | `make coverage` |
 | Cover points of the test plan | every point hit | 82 of 82 hit over the same runs | `make coverage` |
-| Cells and RAM macros, full size | | 254,152 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
-| Worst setup slack at the slow corner, before placement | 0 ps or more | +552 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata[1]`, through the unbuffered `rst_n` net (fanout 104) and six gates of mh_regs, and +994 ps from a register or macro (a carry chain in mh_tone), 0 of 36,609 endpoints failing | `make synth` |
-| Netlist at 2 channels of 8 taps, `basic` against the reference model | passes | passes on 136,202 cells with 12 fakeram_256x64, 30 beats compared, 0 slot variation | `make gate` |
-| Netlist reset from unknown state in Icarus | every control output known after reset | after one reset cycle, all seven control outputs known in the first cycle after reset and in the 207 cycles checked after it, and an APB read in that first cycle completes | `make gate` |
+| Cells and RAM macros, full size | none | 254,152 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
+| Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +552 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata[1]`, through the unbuffered `rst_n` net (fanout 104) and six gates of mh_regs, and +994 ps from a register or macro (a carry chain in mh_tone), 0 of 36,609 endpoints failing | `make synth` |
+| Netlist at 2 channels of 8 taps, `basic` against the reference model | passes one top-level test | passes on 136,202 cells with 12 fakeram_256x64, 30 beats compared, 0 slot variation | `make gate` |
+| Netlist reset from unknown state in Icarus | leaves reset with every control output known | after one reset cycle, all seven control outputs known in the first cycle after reset and in the 207 cycles checked after it, and an APB read in that first cycle completes | `make gate` |
 
 The ERLE figure is echo power over residual echo power, with the near-end noise
 removed as the specification defines it.
@@ -182,9 +199,11 @@ reads (576 in T0-1, 615 in T0 and 571 just after) and 3,760 writes (407 in T0-1
 and 402 in T0). Every writable register was written, 21 to 341 times each, and
 the test fails if one is not. Among the writes were about 300 each of enable,
 wideband, freeze, bypass and clear changes of random channels, 162
-`CH_NLP_ENABLE` and 155 `CH_TONE_ENABLE` writes and 294 detector settings,
-23 of them `FINE_STEP` and 41 `FINE_RISE`. The tone registers that tune the
-filters to 2100 Hz are written with their reset values only. The outputs saw
+`CH_NLP_ENABLE` and 155 `CH_TONE_ENABLE` writes, and 294 detector, processor
+and tone settings. The registers from `DTD_GEIGEL` to `TONE_SINE` took 684
+writes in all, all within working ranges, among them 23 of `FINE_STEP`
+and 41 of `FINE_RISE`. The tone registers that tune the filters to 2100 Hz are
+written with their reset values only. The outputs saw
 random stalls and 37 long ones. The run also carried double talk in 1,299
 frames and three tone disables each of the processor and of the canceller.
 Comfort noise plays on every undisturbed processor channel, with 1,014 to 2,354
@@ -275,9 +294,9 @@ These weaknesses were found and are not fixed.
 - `mh_tone_path` and `mh_nlp_refit` each multiply 25 by 25 bits in one
   pipeline stage, which is wider than the one 24x16 multiply per stage that the
   rest of the block keeps to. Synthesis shows positive slack for both.
-- The five-channel parameter set runs `basic`, `random_traffic`,
-  `reset_mid_traffic` and `mode_mix`. The other tests need eight channels or
-  more and run on the other sets only.
+- The five-channel parameter set runs only `basic`, `random_traffic`,
+  `reset_mid_traffic` and `mode_mix`, so the detector, tone and processor tests
+  never run at a channel count that is not a power of two.
 - A loud near end keeps the detector's smoothed Sin power high, so the first
   far-end burst after it sees about 65 ms of false double talk at ERL 6 dB.
 - At the full tail lengths `dtd_fresh_delay` does not reproduce the training
@@ -293,6 +312,15 @@ These weaknesses were found and are not fixed.
   comfort noise, from the bias of 80-sample block estimates, so `cng_level`
   keeps a small margin to its limit of 0.1.
 - `STATUS.ENGINE_BUSY` and `FRAME_LOAD` are range-checked, not predicted.
+- The tail timing bounds of the specification (far-end activity within 16
+  cycles of `rec_taken`, detector and tone decisions within 120, step scalars
+  within 128 and every record finished within 200) are held by the bound
+  checkers in every top-level run, but only the processor bench prints the worst case
+  that it saw.
+- The frequency offset that the tone disabler tolerates, which the
+  specification puts below 25 Hz between consecutive blocks and below 12.5 Hz
+  across a bridged block, is not measured. `tone_reject` checks only that tones
+  150 Hz off raise nothing.
 - At the shipped size every TUSER channel number is a legal channel, so
   `slot_2000` carries unexpected entries but no beat for an illegal channel.
 - The reflection-coefficient guard of the refit is reached only by the refit's
