@@ -328,6 +328,15 @@ autocorrelation per channel in its own RAM.
      - Bound checkers of ``mh_nlp``, ``mh_nlp_refit`` and the reciprocal port
        of ``mh_norm`` in every top-level run
 
+The refit with its average was later worked through against the
+specification for a channel whose average holds no block yet (with R[0] above
+zero and equal to zero), a block below MIN_QUALIFY, full-scale blocks of 80
+and 160 samples against the widths of R, S, the Levinson-Durbin accumulator
+and ``g``, a restart by enable or by a change of the wideband bit while a fit
+of the old rate waits for its strobe, a reset during a refit, and a refit
+whose reciprocal requests meet the step computation of the next record. None
+of these cases failed.
+
 Misadjustment under near-end noise
 ----------------------------------
 
@@ -359,3 +368,10 @@ in place. Its fix added the fine step to the detector and ``mh_norm``.
        after 1 s at that noise level. ``dtd_fine`` reads ``CH_STATE.FINE``
        exactly through a clear, an echo-path change and a disabled fine
        step, and ``ipnlms_float`` follows the step of every sample.
+
+The fine step was later worked through against the specification for a
+change of FINE_STEP or FINE_RISE at a strobe in the middle of a count, a
+clear requested while the channel is held and then performed, a bypass or a
+tone disable on the record that sets the flag, an echo-path change while the
+flag is set, an echo-path change and a divergence on one sample, a reset, and
+a channel disabled and enabled again. None of these cases failed.
