@@ -55,7 +55,7 @@ TESTS := \
 	slot_2000@ship erle@erle pulse_far_end@erle \
 	selftest@model \
 	filt_mem@unit filt_mem@unitsmall refit@unitrefit refit@unitrefit:2 \
-	nlp@nlp nlp@nlp:2 nlp@nlpwide \
+	nlp@nlp nlp@nlp:2 nlp@nlpwide cng_level_low@nlpwide \
 	cng_level@erle nlp_gating@mid nlp_reversal@mid cng_refit_timing@mid cng_tone_background@mid cng_restart@mid \
 	basic@mid random_traffic@mid random_traffic@mid:2 random_traffic@mid:3 \
 	reset_mid_traffic@mid reset_mid_traffic@mid:2 reset_mid_traffic@mid:3 enable_disable@mid \

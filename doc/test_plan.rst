@@ -499,6 +499,23 @@ Tests
        (``+REFITS`` lists every refit). With seed 1 the levels differ by -0.47
        to +0.71 dB and the largest lag difference is -0.085, at lag 2 of the
        narrowband coloured channel
+   * - ``cng_level_low``
+     - nlpwide
+     - Comfort-noise level target at low background levels, on the processor
+       bench. Each of 24 channels carries one case: -80, -70, -60 or -40 dBm0
+       (a full-scale sine taken as +3.14 dBm0), white noise or white noise
+       through a one-pole low-pass filter with its pole at 0.9 or 0.99, and
+       narrowband or wideband. e(n) is the rounded background alone. The far
+       end talks in spurts and pauses of 80 to 160 ms each, after a first
+       pause of 100 ms, with no double talk and ERL plus ERLE at 36 dB while it
+       talks. The two powers are taken as in ``cng_level`` over 0.8 s after
+       0.2 s and must agree within 2 dB, and every Sout write must equal the
+       processor model. The log also gives ``bg/64`` of the fits heard, which
+       separates the level tracking from the excitation arithmetic. With seed
+       1 the white and 0.9 cases are within -1.11 to +1.30 dB, and six of the
+       0.99 cases miss the target: +3.89 and +2.75 dB at -80 dBm0, +2.34 dB at
+       -70 dBm0 wideband, -4.21 and -2.81 dB at -60 dBm0 and -3.37 dB at
+       -40 dBm0 wideband
    * - ``nlp_gating``
      - mid
      - The gate closes on far-end speech and opens at its end and on double

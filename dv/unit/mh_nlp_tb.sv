@@ -133,6 +133,7 @@ module mh_nlp_tb #(
 
   longint cycle = 0;
   longint seed;
+  string test_name;
   int error_count = 0;
   string first_error = "";
 
@@ -222,6 +223,7 @@ module mh_nlp_tb #(
   longint last_taken;
 
   // Reciprocal pipeline
+  longint result_budget;
   int ready_policy;
   int ready_low;
   longint step_use[$];
@@ -299,8 +301,8 @@ module mh_nlp_tb #(
     last_taken = cycle;
     idle_checked = 1'b0;
     far_due = cycle + agent_range(1, int'(FarBudget));
-    dtd_due = cycle + agent_range(1, int'(ResultBudget));
-    tone_due = cycle + agent_range(1, int'(ResultBudget));
+    dtd_due = cycle + agent_range(1, int'(result_budget));
+    tone_due = cycle + agent_range(1, int'(result_budget));
     if (agent_range(0, 9) == 0) dtd_due = tone_due;
     if (agent_range(0, 9) == 0) far_due = dtd_due;
     if (far_due > cycle + FarBudget) far_due = cycle + FarBudget;
@@ -395,6 +397,7 @@ module mh_nlp_tb #(
       fail($sformatf("channel %0d: nlp_stat channel %0d state %b, expected state %b",
                      item.channel, nlp_stat_channel, nlp_stat_state, state));
     end
+    measure_sout(item.channel, item.out, shortint'(sout_wr_data));
     records_checked++;
   endfunction
 
@@ -835,65 +838,8 @@ module mh_nlp_tb #(
     progress(label);
   endtask
 
-  initial begin
+  task automatic run_nlp();
     int scale;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("FRAME_BASE=%d", frame_base)) frame_base = 0;
-    plan_state = 32'h9e37_79b9 ^ 32'(seed);
-    agent_state = 32'h85eb_ca6b ^ 32'(seed * 7 + 1);
-    if (plan_state == 0) plan_state = 1;
-    if (agent_state == 0) agent_state = 1;
-    $display("mh_nlp_tb: NUM_CHANNELS %0d MAX_TAPS %0d seed %0d", NUM_CHANNELS, MAX_TAPS, seed);
-    refit_fd = 0;
-    begin
-      string dump_dir;
-      if ($value$plusargs("DUMPDIR=%s", dump_dir)) begin
-        refit_fd = $fopen($sformatf("%s/nlp_refit_%0d_%0d.txt", dump_dir, NUM_CHANNELS, seed), "w");
-        if (refit_fd == 0) fail("cannot open the refit dump");
-      end
-    end
-
-    // Testbench state never relies on initial values either
-    foreach (refit_outcomes[i]) refit_outcomes[i] = 0;
-    reciprocal = new();
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      model[c] = new(c, MAX_TAPS, reciprocal);
-      active_cfg[c] = mh_ref_nlp_default_cfg();
-      enabled[c] = (c < 8) || chance(300);
-      wideband[c] = chance(500);
-      talk[c] = TalkQuiet;
-      talk_left[c] = draw_range(0, 200);
-      tone_phase[c] = 0.0;
-      disabled[c] = 1'b0;
-      nlp_off[c] = 1'b0;
-      last_dt[c] = 1'b0;
-      last_erl[c] = 0;
-      last_erle[c] = 0;
-      draw_background(c);
-    end
-    agent_reset();
-    accepted = 0;
-    ready_policy = ReadyStep;
-    missing_permille = 20;
-    toggle_permille = 2;
-    default_config = 1'b1;
-    next_enable = 32'hFFFF_FFFF;
-    next_gate = 32'h0400_1200;
-    next_ramp = 32'h0800_0200;
-    next_back = 32'h0040_0008;
-    next_cng = 32'h0000_0001;
-    rec_offer = 1'b0;
-    others_ready = 1'b1;
-    frame_accept = 1'b0;
-    chan_restart = 32'h0;
-    dtd_freeze = 32'h0;
-    tone_nlp_off = 32'h0;
-    cfg_nlp_enable = 32'h0;
-    cfg_nlp_gate = 32'h0400_1200;
-    cfg_nlp_ramp = 32'h0800_0200;
-    cfg_nlp_background = 32'h0040_0008;
-    cfg_nlp_cng = 32'h0000_0001;
-    scramble_record_fields();
 
     // Fewer frames per channel when every frame carries many records
     scale = (NUM_CHANNELS <= 4) ? 4 : 1;
@@ -1001,12 +947,300 @@ module mh_nlp_tb #(
       $display("TEST nlp FAILED: %0d errors, first at: %s", error_count, first_error);
       $fatal(1, "nlp failed");
     end
+  endtask
+
+  // Comfort-noise level at low background levels
+
+  localparam real CngLevelTarget = 2.0;
+  localparam int MinNoiseSamples = 1000;
+  localparam real FullScaleSineDbm0 = 3.14;
+  localparam int CngLevels = 4;
+  localparam int CngColours = 3;
+  localparam int CngCases = 2 * CngLevels * CngColours;
+  localparam int CngSettleFrames = 1600;
+  localparam int CngMeasureFrames = 6400;
+  localparam int CngFirstPause = 800;
+  localparam int SpurtMin = 640;
+  localparam int SpurtMax = 1280;
+  localparam longint CngResultBudget = 16;
+
+  real case_dbm0[NUM_CHANNELS];
+  real case_pole[NUM_CHANNELS];
+  real case_rms[NUM_CHANNELS];
+  bit spurt_on[NUM_CHANNELS];
+  int spurt_left[NUM_CHANNELS];
+  bit cng_measuring;
+  real back_power[NUM_CHANNELS];
+  longint back_count[NUM_CHANNELS];
+  real noise_power[NUM_CHANNELS];
+  longint noise_count[NUM_CHANNELS];
+  longint noise_saturated[NUM_CHANNELS];
+  real fit_power[NUM_CHANNELS];
+  real fit_level[NUM_CHANNELS];
+  longint fit_installs[NUM_CHANNELS];
+
+  function automatic real level_of_case(int index);
+    case (index)
+      0: return -80.0;
+      1: return -70.0;
+      2: return -60.0;
+      default: return -40.0;
+    endcase
+  endfunction
+
+  function automatic real pole_of_case(int index);
+    case (index)
+      0: return 0.99;
+      1: return 0.9;
+      default: return 0.0;
+    endcase
+  endfunction
+
+  function automatic real power_dbm0(real power);
+    if (power <= 0.0) return -999.0;
+    return 10.0 * $log10(power / (32768.0 * 32768.0 / 2.0)) + FullScaleSineDbm0;
+  endfunction
+
+  function automatic shortint round16(real value);
+    return clamp16((value >= 0.0) ? $floor(value + 0.5) : -$floor(-value + 0.5));
+  endfunction
+
+  // One-pole low-pass background with unit power, white for a zero pole
+  function automatic real lowpass_background(int channel);
+    real pole;
+    pole = case_pole[channel];
+    back_state[channel][0] = pole * back_state[channel][0] + $sqrt(1.0 - pole * pole) * gauss();
+    return case_rms[channel] * back_state[channel][0];
+  endfunction
+
+  // Far-end spurts and pauses of 80 to 160 ms, counted in frames
+  function automatic void next_spurt(int channel);
+    if (spurt_left[channel] > 0) begin
+      spurt_left[channel]--;
+      return;
+    end
+    spurt_on[channel] = !spurt_on[channel];
+    spurt_left[channel] = draw_range(SpurtMin, SpurtMax) - 1;
+  endfunction
+
+  // Background alone in e(n), and a combined loss that gates while the far end talks
+  function automatic plan_t cng_record(int channel, bit subframe);
+    plan_t plan;
+    real value;
+    value = lowpass_background(channel);
+    if (cng_measuring) begin
+      back_power[channel] += value * value;
+      back_count[channel]++;
+    end
+
+    // Note the bg of every installed fit before the record can close another block
+    if (model[channel].installs != fit_installs[channel]) begin
+      fit_installs[channel] = model[channel].installs;
+      fit_level[channel] = real'(model[channel].pending_fit.bg) / 64.0;
+    end
+
+    plan.channel = channel;
+    plan.subframe = subframe;
+    plan.wideband = wideband[channel];
+    plan.in.wideband = wideband[channel];
+    plan.in.e = round16(value);
+    plan.in.d = plan.in.e;
+    plan.in.disabled = 1'b0;
+    plan.in.missing = 1'b0;
+    plan.in.off = 1'b0;
+    plan.in.far = spurt_on[channel];
+    plan.in.dt = 1'b0;
+    plan.in.erl = 16'sh0600;
+    plan.in.erle = 16'sh1E00;
+    return plan;
+  endfunction
+
+  // Comfort noise on Sout where the residual weight is zero and a fit is in use
+  function automatic void measure_sout(int channel, mh_ref_nlp_out_t out, shortint data);
+    if (!cng_measuring || out.w != 0 || !out.fit) return;
+    noise_power[channel] += real'(data) * real'(data);
+    noise_count[channel]++;
+    fit_power[channel] += fit_level[channel];
+    if (data == 16'sh7fff || data == 16'sh8000) noise_saturated[channel]++;
+  endfunction
+
+  task automatic cng_frames(int count, string label);
+    for (int f = 1; f <= count; f++) begin
+      for (int c = 0; c < CngCases; c++) next_spurt(c);
+      strobe(32'h0, next_enable, next_gate, next_ramp, next_back, next_cng, 0);
+      for (int c = 0; c < CngCases; c++) offer(cng_record(c, 1'b0), 0);
+      for (int c = 0; c < CngCases; c++) if (wideband[c]) offer(cng_record(c, 1'b1), 0);
+      if (f % 800 == 0) progress($sformatf("%s, %0d ms of %0d", label, f / 8, count / 8));
+    end
+  endtask
+
+  task automatic run_cng_level_low();
+    int measure_frames;
+    real background;
+    real noise;
+    real fitted;
+    real difference;
+    string band;
+    string colour;
+    string name;
+
+    if (!$value$plusargs("FRAMES=%d", measure_frames)) measure_frames = CngMeasureFrames;
+    if (NUM_CHANNELS < CngCases) begin
+      $display("TEST cng_level_low FAILED: needs %0d channels, the build has %0d", CngCases,
+               NUM_CHANNELS);
+      $fatal(1, "cng_level_low needs more channels");
+    end
+
+    // Lay the cases out over the channels: bandwidth, then level, then colour
+    next_enable = 32'h0;
+    for (int c = 0; c < CngCases; c++) begin
+      wideband[c] = (c >= CngLevels * CngColours);
+      case_dbm0[c] = level_of_case((c % (CngLevels * CngColours)) / CngColours);
+      case_pole[c] = pole_of_case(c % CngColours);
+      case_rms[c] = 32768.0 / $sqrt(2.0) * (10.0 ** ((case_dbm0[c] - FullScaleSineDbm0) / 20.0));
+      back_state[c][0] = gauss();
+      spurt_on[c] = 1'b0;
+      spurt_left[c] = CngFirstPause;
+      back_power[c] = 0.0;
+      back_count[c] = 0;
+      noise_power[c] = 0.0;
+      noise_count[c] = 0;
+      noise_saturated[c] = 0;
+      fit_power[c] = 0.0;
+      fit_level[c] = 0.0;
+      fit_installs[c] = 0;
+      next_enable[c] = 1'b1;
+    end
+    cng_measuring = 1'b0;
+    result_budget = CngResultBudget;
+
+    // Reset, fit the backgrounds, then measure over spurts and pauses
+    apply_reset(4);
+    cng_frames(CngSettleFrames, "settling");
+    cng_measuring = 1'b1;
+    cng_frames(measure_frames, "measuring");
+    strobe(32'h0, next_enable, next_gate, next_ramp, next_back, next_cng, 0);
+
+    // Compare the levels of every case
+    for (int c = 0; c < CngCases; c++) begin
+      if (case_pole[c] == 0.0) colour = "white";
+      else colour = $sformatf("one pole at %.2f", case_pole[c]);
+      if (wideband[c]) band = "wideband";
+      else band = "narrowband";
+      name = $sformatf("channel %0d, %s, %s, %.0f dBm0", c, band, colour, case_dbm0[c]);
+      background = (back_count[c] > 0) ? back_power[c] / real'(back_count[c]) : 0.0;
+      noise = (noise_count[c] > 0) ? noise_power[c] / real'(noise_count[c]) : 0.0;
+      fitted = (noise_count[c] > 0) ? fit_power[c] / real'(noise_count[c]) : 0.0;
+      difference = power_dbm0(noise) - power_dbm0(background);
+      $display("%s: background %.2f dBm0, bg/64 of the fits played %.2f dBm0, comfort noise %.2f dBm0 over %0d samples, difference %.2f dB",
+               name, power_dbm0(background), power_dbm0(fitted), power_dbm0(noise),
+               noise_count[c], difference);
+      $display("%s: refits skipped %0d, flat %0d, rejected %0d, accepted %0d, installed %0d", name,
+               model[c].refits[FitSkipped], model[c].refits[FitZero],
+               model[c].refits[FitRejected], model[c].refits[FitAccepted], model[c].installs);
+      if (model[c].installs == 0) fail($sformatf("%s: no refit was installed", name));
+      if (noise_count[c] < MinNoiseSamples) begin
+        fail($sformatf("%s: only %0d comfort-noise samples with the gate closed", name,
+                       noise_count[c]));
+      end
+      if (difference > CngLevelTarget || difference < -CngLevelTarget) begin
+        fail($sformatf("%s: comfort noise %.2f dB from the background, limit %.1f dB", name,
+                       difference, CngLevelTarget));
+      end
+      if (noise_saturated[c] != 0) begin
+        fail($sformatf("%s: %0d comfort-noise samples at full scale", name, noise_saturated[c]));
+      end
+    end
+    if (records_checked == 0) fail("no record checked");
+    if (expected.size() != 0) fail("Sout writes still expected at the end");
+
+    if (error_count == 0) begin
+      $display("TEST cng_level_low PASSED (%0d records, %0d cycles)", records_checked, cycle);
+      $finish;
+    end else begin
+      $display("TEST cng_level_low FAILED: %0d errors, first at: %s", error_count, first_error);
+      $fatal(1, "cng_level_low failed");
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("FRAME_BASE=%d", frame_base)) frame_base = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "nlp";
+    plan_state = 32'h9e37_79b9 ^ 32'(seed);
+    agent_state = 32'h85eb_ca6b ^ 32'(seed * 7 + 1);
+    if (plan_state == 0) plan_state = 1;
+    if (agent_state == 0) agent_state = 1;
+    $display("mh_nlp_tb: %s, NUM_CHANNELS %0d MAX_TAPS %0d seed %0d", test_name, NUM_CHANNELS,
+             MAX_TAPS, seed);
+    refit_fd = 0;
+    begin
+      string dump_dir;
+      if (test_name == "nlp" && $value$plusargs("DUMPDIR=%s", dump_dir)) begin
+        refit_fd = $fopen($sformatf("%s/nlp_refit_%0d_%0d.txt", dump_dir, NUM_CHANNELS, seed), "w");
+        if (refit_fd == 0) fail("cannot open the refit dump");
+      end
+    end
+
+    // Testbench state never relies on initial values either
+    foreach (refit_outcomes[i]) refit_outcomes[i] = 0;
+    reciprocal = new();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      model[c] = new(c, MAX_TAPS, reciprocal);
+      active_cfg[c] = mh_ref_nlp_default_cfg();
+      enabled[c] = (c < 8) || chance(300);
+      wideband[c] = chance(500);
+      talk[c] = TalkQuiet;
+      talk_left[c] = draw_range(0, 200);
+      tone_phase[c] = 0.0;
+      disabled[c] = 1'b0;
+      nlp_off[c] = 1'b0;
+      last_dt[c] = 1'b0;
+      last_erl[c] = 0;
+      last_erle[c] = 0;
+      draw_background(c);
+    end
+    agent_reset();
+    accepted = 0;
+    result_budget = ResultBudget;
+    cng_measuring = 1'b0;
+    ready_policy = ReadyStep;
+    missing_permille = 20;
+    toggle_permille = 2;
+    default_config = 1'b1;
+    next_enable = 32'hFFFF_FFFF;
+    next_gate = 32'h0400_1200;
+    next_ramp = 32'h0800_0200;
+    next_back = 32'h0040_0008;
+    next_cng = 32'h0000_0001;
+    rec_offer = 1'b0;
+    others_ready = 1'b1;
+    frame_accept = 1'b0;
+    chan_restart = 32'h0;
+    dtd_freeze = 32'h0;
+    tone_nlp_off = 32'h0;
+    cfg_nlp_enable = 32'h0;
+    cfg_nlp_gate = 32'h0400_1200;
+    cfg_nlp_ramp = 32'h0800_0200;
+    cfg_nlp_background = 32'h0040_0008;
+    cfg_nlp_cng = 32'h0000_0001;
+    scramble_record_fields();
+
+
+    case (test_name)
+      "nlp": run_nlp();
+      "cng_level_low": run_cng_level_low();
+      default: begin
+        $display("TEST %s FAILED: no such test in mh_nlp_tb", test_name);
+        $fatal(1, "unknown test");
+      end
+    endcase
   end
 
   // Whole-run limit
   initial begin
     #(2 * 64'd60_000_000);
-    $display("TEST nlp FAILED: run did not finish in 60,000,000 cycles");
+    $display("TEST %s FAILED: run did not finish in 60,000,000 cycles", test_name);
     $fatal(1, "nlp timeout");
   end
 
