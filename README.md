@@ -238,8 +238,21 @@ size.
 
 ## Known issues
 
-This is not yet a release: four units have not passed layout, and the
-items below are open.
+This is not yet a release: `cng_level_low` fails, units have not passed
+layout, and the items below are open.
+
+- The comfort noise misses its 2 dB target over a strongly coloured near-end
+  background. `cng_level_low` (listed in `KNOWN_FAIL`) fails 6 of its 24 cases,
+  all with a background through a one-pole low-pass filter at 0.99: +3.89 and
+  +2.75 dB at -80 dBm0, +2.34 dB at -70 dBm0 wideband, -4.21 and -2.81 dB at
+  -60 dBm0 and -3.37 dB at -40 dBm0 wideband (seed 1). The block matches the
+  processor model on every sample, so the fault lies in the specified
+  arithmetic. Two effects meet. The background tracking reads 2.0 to 3.6 dB
+  low over such noise, because about 30% of its samples fail the `ps <= 2*bg`
+  qualification, and at -80 and -70 dBm0 the excitation and filter rounding
+  add 2 to 7 dB over `bg/64`. White noise and a pole at 0.9 stay within
+  -1.11 to +1.30 dB. The fix needs a change to the specification, the model
+  and `mh_nlp`.
 
 - `make test` misses the ten-minute aim. It took 24.4 minutes on six cores,
   and `slot_2000` alone needs about 1,100 s of CPU on one thread. A profile of
