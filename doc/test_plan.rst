@@ -147,7 +147,11 @@ Tests
        records that are missing or not tracking, a rise of exactly RISE,
        restarts by a clearing pass, a divergence and an echo-path change, and
        ``mu_eff`` in the step scalars with ``MU_FINE`` below, equal to and
-       above MU and under a raised step
+       above MU and under a raised step. The dB conversion is held under
+       0.08 dB from ``10*log10(U/V)`` inside the Q8.8 range, for every pair of
+       powers of two and their neighbours and for both corners of every pair
+       of mantissa intervals at every MSB distance, taken at the highest MSB
+       indices, where the error of all 46-bit inputs peaks
    * - ``filt_mem``
      - unit, unitsmall
      - Pass arithmetic, modes, saturation, fill masking and memory bus timing,
@@ -417,11 +421,13 @@ Tests
        and ERLE back above 20 dB in the second 10 ms after Sin returns
    * - ``tone_detect``
      - mid
-     - 2100 Hz answer tone at -12 dBm0 on Rin (narrowband) and Sin (wideband),
-       with and without reversals every 450 ms, each reversal in the middle of
-       a block: ANSWER within 80 ms, REVERSAL within 30 ms of the first
-       reversal, passes disabled with Sout = Sin, release 25 to 27 blocks after
-       the tone
+     - Answer tone at -12 dBm0 on Rin (narrowband) and Sin (wideband): 2100 Hz
+       and 2110 Hz with reversals every 450 ms in the middle of a block, so
+       that the bridged test finds them, 2120 Hz with one reversal at a block
+       edge 445 ms in, found by the consecutive-block test, and 2080 Hz without
+       reversals. ANSWER within 80 ms, REVERSAL within 30 ms of the first
+       reversal and never without one, passes disabled with Sout = Sin,
+       release 25 to 27 blocks after the tone
    * - ``tone_reject``
      - mid
      - No ANSWER for tones 150 Hz off frequency (narrowband and wideband), 7 dB

@@ -2901,6 +2901,105 @@ module mh_ref_selftest;
     $display("detector arithmetic: %0d failed", failed - failed_before);
   endtask
 
+  // Accuracy of the dB conversion over the 46-bit tracking powers
+  localparam int PowerTopBit = 45;
+  localparam real DbBound = 0.08;
+  localparam real DbHigh = 32767.0 / 256.0;
+
+  real db_worst;
+  longint unsigned db_worst_u;
+  longint unsigned db_worst_v;
+  int db_points;
+  int db_over;
+
+  // Lowest and highest input whose lg lands in mantissa interval i at MSB index j, both zero
+  // when no integer does
+  function automatic void lg_interval(int j, int i, output longint unsigned low,
+                                      output longint unsigned high);
+    low = 0;
+    high = 0;
+    if (j >= 6) begin
+      low = 64'(64 + i) << (j - 6);
+      high = (64'(65 + i) << (j - 6)) - 1;
+    end else if (i % (1 << (6 - j)) == 0) begin
+      low = 64'(64 + i) >> (6 - j);
+      high = low;
+    end
+  endfunction
+
+  // Compare dB(U, V) with 10*log10(U/V) where the exact value is inside the Q8.8 range
+  function automatic void db_point(longint unsigned u, longint unsigned v);
+    real exact;
+    real error;
+    exact = 10.0 * ($log10(real'(u)) - $log10(real'(v)));
+    if (exact < -128.0 || exact > DbHigh) return;
+    error = real'(mh_ref_det_db(u, v)) / 256.0 - exact;
+    if (error < 0.0) error = -error;
+    db_points++;
+    if (error > db_worst) begin
+      db_worst = error;
+      db_worst_u = u;
+      db_worst_v = v;
+    end
+    if (error >= DbBound) begin
+      db_over++;
+      if (db_over <= 5) begin
+        $display("  FAIL dB(%0d, %0d) = %.4f dB, 10*log10 gives %.4f dB", u, v,
+                 real'(mh_ref_det_db(u, v)) / 256.0, exact);
+      end
+    end
+  endfunction
+
+  task automatic test_db_accuracy();
+    longint unsigned edges[$];
+    longint unsigned u_low;
+    longint unsigned u_high;
+    longint unsigned v_low;
+    longint unsigned v_high;
+    int ju;
+    int jv;
+    int failed_before;
+    failed_before = failed;
+    db_worst = 0.0;
+    db_points = 0;
+    db_over = 0;
+
+    // Pair every power of two and its neighbours
+    for (int k = 0; k <= PowerTopBit + 1; k++) begin
+      if (k > 1) edges.push_back((64'd1 << k) - 1);
+      if (k <= PowerTopBit) edges.push_back(64'd1 << k);
+      if (k >= 1 && k <= PowerTopBit) edges.push_back((64'd1 << k) + 1);
+    end
+    foreach (edges[a]) begin
+      foreach (edges[b]) db_point(edges[a], edges[b]);
+    end
+
+    // Pair both ends of every mantissa interval at every MSB distance, at the highest MSB
+    // indices that distance allows. lg is constant over an interval while the exact log
+    // rises, so these corners bound the error of every pair of inputs from 1 to 2^46 - 1
+    // inside the Q8.8 range.
+    for (int shift = -PowerTopBit; shift <= PowerTopBit; shift++) begin
+      ju = (shift >= 0) ? PowerTopBit : PowerTopBit + shift;
+      jv = ju - shift;
+      for (int iu = 0; iu < 64; iu++) begin
+        lg_interval(ju, iu, u_low, u_high);
+        if (u_low == 0) continue;
+        for (int iv = 0; iv < 64; iv++) begin
+          lg_interval(jv, iv, v_low, v_high);
+          if (v_low == 0) continue;
+          db_point(u_low, v_high);
+          db_point(u_high, v_low);
+        end
+      end
+    end
+
+    $display("dB accuracy: %0d pairs, worst %.4f dB at dB(%0d, %0d), bound %.2f dB", db_points,
+             db_worst, db_worst_u, db_worst_v, DbBound);
+    check_true("dB accuracy sweep compared pairs", db_points > 0);
+    check("dB pairs at or past the bound", db_over, 0);
+    $display("dB accuracy: %0d failed", failed - failed_before);
+  endtask
+
   task automatic test_goertzel();
     mh_ref_tone_block_t b;
     int cos2;
@@ -3329,6 +3428,7 @@ module mh_ref_selftest;
 
     test_saturation();
     test_detector_arithmetic();
+    test_db_accuracy();
     test_goertzel();
     test_detector_trace();
     test_fine_rule();

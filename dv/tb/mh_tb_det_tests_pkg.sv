@@ -1563,9 +1563,19 @@ package mh_tb_det_tests_pkg;
     endtask
   endclass
 
-  // Answer tone with and without reversals on Rin and Sin, narrowband and wideband
+  // Answer tone with and without reversals on Rin and Sin, narrowband and wideband, on and off
+  // frequency
   class mh_tb_test_tone_detect extends mh_tb_tone_test;
     localparam int ToneMs = int'(WatchedToneMs);
+
+    // Offsets inside the tolerance of the consecutive-block test (25 Hz) and of the bridged
+    // test (12.5 Hz)
+    localparam real ConsecutiveOffsetHz = 20.0;
+    localparam real BridgedOffsetHz = 10.0;
+
+    // The tones start in the middle of a block, so a reversal 445 ms in falls on a block edge
+    // and is seen between neighbouring blocks
+    localparam real EdgeReversalMs = 445.0;
 
     function new();
       super.new("tone_detect");
@@ -1586,9 +1596,12 @@ package mh_tb_det_tests_pkg;
       tone_ms = plusarg_int("TONE_MS", ToneMs);
       enable = 0;
       wideband = 32'h0C;
-      tone_case(0, ToneRin, AnswerHz, AnswerLevelDbfs, 0.0, tone_ms, 1'b1, 1'b0);
-      tone_case(1, ToneRin, AnswerHz, AnswerLevelDbfs, ReversalMs, tone_ms, 1'b1, 1'b1);
-      tone_case(2, ToneSin, AnswerHz, AnswerLevelDbfs, 0.0, tone_ms, 1'b1, 1'b0);
+      tone_case(0, ToneRin, AnswerHz + ConsecutiveOffsetHz, AnswerLevelDbfs, EdgeReversalMs,
+                tone_ms, 1'b1, 1'b1);
+      tone_case(1, ToneRin, AnswerHz + BridgedOffsetHz, AnswerLevelDbfs, ReversalMs, tone_ms, 1'b1,
+                1'b1);
+      tone_case(2, ToneSin, AnswerHz - ConsecutiveOffsetHz, AnswerLevelDbfs, 0.0, tone_ms, 1'b1,
+                1'b0);
       tone_case(3, ToneSin, AnswerHz, AnswerLevelDbfs, ReversalMs, tone_ms, 1'b1, 1'b1);
       for (int c = 0; c < 4; c++) plant_channel(c, FarWhite, 10.0, 1.0, -100.0);
       start(enable);
