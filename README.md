@@ -179,6 +179,8 @@ printed, and they stand in the known issues below.
 | The same, release after the end of the tone (`TONE_RELEASE` of 250 ms) | none | 249.9 to 259.9 ms | `make test` (`tone_detect`, `tone_release`) |
 | Tone at the -33 dBm0 threshold, eight channels at eight block phases | none | ANSWER on 1 of 8 channels, each channel as the model decides | `make test` (`tone_threshold`) |
 | Tones 150 Hz off, 7 dB under the threshold or 25 ms long, and reversals every 300 or 600 ms | none | no ANSWER for the first three and no REVERSAL for the last two | `make test` (`tone_reject`) |
+| Tone frequency offset | REVERSAL below 25 Hz off between consecutive blocks and below 12.5 Hz across a bridged block (specification) | REVERSAL 9.9 ms after a reversal at 2120 Hz (block edge) and 19.9 ms after one at 2110 Hz (bridged), ANSWER at 2080 Hz, each as the model decides | `make test` (`tone_detect`) |
+| dB conversion of the ERL and ERLE statistics | within 0.08 dB of 10 log10(U/V) inside the Q8.8 range (specification) | 0.0711 dB worst over 679,708 input pairs that bound the error of every 46-bit pair, in the model that the block matches bit for bit | `make test` (`selftest`) |
 | `make test` on 8 cores | 10 minutes | Not measured alone on this tree of 62 tests. The last measurement, of 57 tests, took 24.4 minutes on 6 free cores with a CI run on the other two | `make test` |
 | Whole CI run | 110 CPU-minutes, and 80 minutes on 2 idle cores | Not met. One run of this tree passed (64 passed, 0 failed) in 104.7 minutes and 305.8 CPU-minutes (17,937 s user, 409 s system) on 4 cores and later 7, while two layouts and other builds loaded the machine, which inflates CPU time. It was not timed on 2 idle cores. `slot_2000` took 1,020 s of CPU in it | `time bash .ci/run` |
 | Mutants | every row killed or proved | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 reported gone (its line was rewritten), of 31 rows | `make mutants` |
@@ -332,10 +334,10 @@ These weaknesses were found and are not fixed.
   within 128 and every record finished within 200) are held by the bound
   checkers in every top-level run, but only the processor bench prints the worst case
   that it saw.
-- The frequency offset that the tone disabler tolerates, which the
-  specification puts below 25 Hz between consecutive blocks and below 12.5 Hz
-  across a bridged block, is not measured. `tone_reject` checks only that tones
-  150 Hz off raise nothing.
+- The tone disabler's frequency tolerance is checked only inside its bounds
+  (20 Hz off between consecutive blocks, 10 Hz off across a bridged block).
+  The specification gives no offset that must be rejected, and `tone_reject`
+  checks only that tones 150 Hz off raise nothing.
 - At the shipped size every TUSER channel number is a legal channel, so
   `slot_2000` carries unexpected entries but no beat for an illegal channel.
 - The reflection-coefficient guard of the refit is reached only by the refit's
