@@ -179,7 +179,7 @@ printed, and they stand in the known issues below.
 | The same, release after the end of the tone (`TONE_RELEASE` of 250 ms) | none | 249.9 to 259.9 ms | `make test` (`tone_detect`, `tone_release`) |
 | Tone at the -33 dBm0 threshold, eight channels at eight block phases | none | ANSWER on 1 of 8 channels, each channel as the model decides | `make test` (`tone_threshold`) |
 | Tones 150 Hz off, 7 dB under the threshold or 25 ms long, and reversals every 300 or 600 ms | none | no ANSWER for the first three and no REVERSAL for the last two | `make test` (`tone_reject`) |
-| Tone frequency offset | REVERSAL below 25 Hz off between consecutive blocks and below 12.5 Hz across a bridged block (specification) | REVERSAL 9.9 ms after a reversal at 2120 Hz (block edge) and 19.9 ms after one at 2110 Hz (bridged), ANSWER at 2080 Hz, each as the model decides | `make test` (`tone_detect`) |
+| Tone frequency offset | REVERSAL below 25 Hz off between consecutive blocks and below 12.5 Hz across a bridged block (specification) | REVERSAL 9.9 ms after a reversal at 2120 Hz (block edge) and 14.9 ms after one at 2110 Hz (bridged), ANSWER at 2080 Hz, each as the model decides | `make test` (`tone_detect`) |
 | dB conversion of the ERL and ERLE statistics | within 0.08 dB of 10 log10(U/V) inside the Q8.8 range (specification) | 0.0711 dB worst over 679,708 input pairs that bound the error of every 46-bit pair, in the model that the block matches bit for bit | `make test` (`selftest`) |
 | `make test` on 8 cores | 10 minutes | Not measured alone on this tree of 62 tests. The last measurement, of 57 tests, took 24.4 minutes on 6 free cores with a CI run on the other two | `make test` |
 | Whole CI run | 110 CPU-minutes, and 80 minutes on 2 idle cores | Not met. One run of this tree passed (64 passed, 0 failed) in 104.7 minutes and 305.8 CPU-minutes (17,937 s user, 409 s system) on 4 cores and later 7, while two layouts and other builds loaded the machine, which inflates CPU time. It was not timed on 2 idle cores. `slot_2000` took 1,020 s of CPU in it | `time bash .ci/run` |
