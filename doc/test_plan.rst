@@ -216,7 +216,12 @@ Tests
        ``EPC_COUNT``, ``DIVERGE_COUNT`` and the four detector bits of
        ``IRQ_STATUS`` are each read around their update at the end of T0 until
        every one has been read with both pairs at a strobe that posts its
-       event
+       event. The tone filters are tuned to 1 kHz, so every field of
+       ``TONE_COEF``, ``TONE_SINE``, ``TONE_ROT_NB`` and ``TONE_ROT_WB``
+       differs from its reset value, and a narrowband channel keeps its tone
+       disabler on for seven rounds in eight beside the three wideband ones.
+       A design that kept the reset tuning would raise other tone events and
+       disable other passes than the model
    * - ``strobe_errors``
      - mid
      - Two early strobes ignored, counted and flagged, a Sin beat in T0 of an

@@ -2870,9 +2870,17 @@ package mh_tb_tests_pkg;
     localparam bit [31:0] ToneShortBlocks = 32'h0000_0202;
     localparam bit [31:0] ToneAnySignal = 32'h0000_0001;
     localparam bit [31:0] ToneAnyInterval = 32'h00FF_0101;
+
+    // Filters tuned to 1 kHz, with the phase advance of a 2-sample block, so that every
+    // field of the tuning words differs from its reset value and steers the tone events
+    localparam bit [31:0] Tone1kCoef = 32'h7642_5A82;
+    localparam bit [31:0] Tone1kSine = 32'h30FC_5A82;
+    localparam bit [31:0] Tone1kRotNb = 32'h7FFF_0000;
+    localparam bit [31:0] Tone1kRotWb = 32'h5A82_5A82;
     localparam int ToneEven = 4;
     localparam int ToneOdd = 5;
     localparam int ToneLong = 6;
+    localparam int ToneNarrow = Overrun;
 
     mh_tb_probe probes[$];
     int judged;
@@ -2997,13 +3005,15 @@ package mh_tb_tests_pkg;
     endfunction
 
     // Tone disabler bits for a round: two channels that alternate, so one of them enters
-    // fresh at every strobe and raises ANSWER, and one that stays on for three rounds
-    // in four, long enough to raise REVERSAL
+    // fresh at every strobe and raises ANSWER, one that stays on for three rounds in four,
+    // long enough to raise REVERSAL, and a narrowband one that stays on for seven rounds
+    // in eight, because its 2-sample blocks take two frames each
     function bit [31:0] tone_enable(int round);
       bit [31:0] value;
       value = 0;
       value[(round % 2 == 0) ? ToneEven : ToneOdd] = 1'b1;
       value[ToneLong] = round % 4 != 3;
+      value[ToneNarrow] = round % 8 != 7;
       return value;
     endfunction
 
@@ -3020,8 +3030,9 @@ package mh_tb_tests_pkg;
         env.log.fatal("test needs NUM_CHANNELS=8");
         return;
       end
+      // Make the overrun channel a narrowband tone channel, which uses the NB tuning fields
       enable = channel_mask() & ~(32'h1 << Disabled);
-      set_channels(enable, enable, 0, 0);
+      set_channels(enable, enable & ~(32'h1 << ToneNarrow), 0, 0);
       write(`MH_REG_IRQ_ENABLE, IrqAll);
       write_check(`MH_REG_DTD_NCC, NccNeverTrained);
       write_check(`MH_REG_EPC_DETECT, EpcOnAnyDrop);
@@ -3029,6 +3040,10 @@ package mh_tb_tests_pkg;
       write_check(`MH_REG_TONE_BLOCK, ToneShortBlocks);
       write_check(`MH_REG_TONE_LEVEL, ToneAnySignal);
       write_check(`MH_REG_TONE_TIMING, ToneAnyInterval);
+      write_check(`MH_REG_TONE_COEF, Tone1kCoef);
+      write_check(`MH_REG_TONE_SINE, Tone1kSine);
+      write_check(`MH_REG_TONE_ROT_NB, Tone1kRotNb);
+      write_check(`MH_REG_TONE_ROT_WB, Tone1kRotWb);
       write_check(`MH_REG_CH_TONE_ENABLE, tone_enable(0));
       env.traffic.lead = 400;
       start_run();
