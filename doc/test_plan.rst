@@ -266,8 +266,8 @@ Tests
        36,000-cycle target
    * - ``slot_2000``
      - ship
-     - Slot variation over 2,000 frames of mixed traffic: missing, duplicate
-       and illegal beats on both streams, unexpected entries, beats in T0-1 and
+     - Slot variation over 2,000 frames of mixed traffic: missing and
+       duplicate beats on both streams, unexpected entries, beats in T0-1 and
        T0, enable, mode, freeze, bypass, clear, ``CH_NLP_ENABLE`` and
        ``CH_TONE_ENABLE`` of random channels, random reads and writes including
        T0-1 and T0, writes of the detector, NLP and tone registers within
@@ -276,9 +276,12 @@ Tests
        on every channel. ``FINE_STEP`` takes a ``MU_FINE`` of 0x0C00 to 0x3000
        and a TIME of 512 to 2,048, and ``FINE_RISE`` a RISE of 0.25 to 1.5 dB.
        The tone registers that tune the filters to 2100 Hz are written with
-       their reset values. The test fails when a writable register of the map
-       was never written, and it prints the number of writes of each. Eleven channels keep their mode and carry near-end
-       speech over far-end speech (three), an answer tone reversing every 100
+       their reset values, because the tone channels need that tuning, and
+       ``event_timing`` covers other values. At 32 channels every TUSER channel
+       number is legal, so this run has no illegal beats. The test fails when
+       a writable register of the map was never written, and it prints the
+       number of writes of each. Eleven channels keep their mode and carry
+       near-end speech over far-end speech (three), an answer tone reversing every 100
        ms with the reversal window of ``TONE_TIMING`` near 8 to 12 blocks
        (three, one of them after far-end spurts that start with a 90 ms pause),
        or a far end that is silent for 100 to 125 ms and then carries the
@@ -290,7 +293,11 @@ Tests
        each processor channel it gives the samples with the gate closed and
        with comfort noise in Sout. The test fails when a processor channel goes
        1,600 frames (200 ms) without a restart, clear, divergence, bypass or
-       processor disable and never closes its gate in that time
+       processor disable and never closes its gate in that time, and when no
+       processor channel has such a stretch. It also fails when the run lacks
+       double talk on a near-talker channel, a tone disable of the NLP or of
+       the canceller, comfort noise alone in Sout, a long stall, a dropped
+       sample or a late handshake
    * - ``erle``
      - erle
      - Two narrowband and two wideband channels at ERL 6 and 20 dB, with pure

@@ -2672,6 +2672,7 @@ package mh_tb_tests_pkg;
       string unwritten;
       mh_tb_reg_kind_e kind;
       longint writes;
+      int settled;
 
       if (!require_sizes(ShippedChannels, ShippedTaps, ShippedFirst, ShippedPitch)) return;
       wait_reset_done();
@@ -2712,7 +2713,6 @@ package mh_tb_tests_pkg;
       env.traffic.duplicate_permille = 4;
       env.traffic.exact_duplicate = voice;
       env.traffic.unexpected_permille = 15;
-      env.traffic.illegal_permille = 40;
       env.traffic.edge_permille = 300;
       env.sink[Sout].ready_permille = 990;
       env.sink[Rout].ready_permille = 995;
@@ -2782,9 +2782,11 @@ package mh_tb_tests_pkg;
            ));
 
       // Report every processor channel and check the settled ones
+      settled = 0;
       for (int c = 0; c < env.num_channels; c++) begin
         if (!processors[c]) continue;
         tally.end_steady(c, env.frame.frames_accepted);
+        if (tally.steady_longest[c] >= SettledFrames) settled++;
         note($sformatf(
              "processor channel %0d: %0d samples with the gate closed, %0d with comfort noise in Sout (%0d with comfort noise alone), %0d fits installed, longest undisturbed stretch %0d frames",
              c,
@@ -2798,6 +2800,17 @@ package mh_tb_tests_pkg;
               "processor channel %0d stayed undisturbed for %0d frames or more without closing its gate",
               c, SettledFrames));
       end
+      check(settled > 0, $sformatf(
+            "no processor channel stayed undisturbed for %0d frames, so no gate was judged",
+            SettledFrames));
+
+      // Fail when a kind of voice or sink traffic never happened
+      check(tally.talker_frames > 0 && tally.nlp_disables > 0 && tally.canceller_disables > 0 &&
+            tally.noise_samples > 0,
+            "the run lacked double talk, a tone disable or comfort noise alone in Sout");
+      check(long_stalls > 0 && env.frame.beats_dropped[Sout] + env.frame.beats_dropped[Rout] > 0 &&
+            env.frame.beats_late[Sout] + env.frame.beats_late[Rout] > 0,
+            "the run lacked a long stall, a dropped sample or a late handshake");
 
       // Count the writes of every writable register of the map
       written = "";
