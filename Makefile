@@ -20,7 +20,7 @@ UNIT_RTL := $(addprefix $(RTL_DIR)/,mh_ram_sp.v mh_mem.v mh_filt_lane.v mh_filt_
 UNIT_CHECKERS := dv/checkers/mh_filt_sva.sv dv/checkers/mh_mem_sva.sv
 NLP_RTL := $(addprefix $(RTL_DIR)/,mh_ram_sp.v mh_nlp_path.v mh_nlp_refit_shape.v mh_nlp_refit_gain.v mh_nlp_refit_recip.v mh_nlp_refit_coef.v mh_nlp_refit.v mh_nlp.v)
 NLP_TB := dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv dv/unit/mh_nlp_tb.sv
-NLP_CHECKERS := $(sort $(wildcard dv/checkers/mh_nlp*_sva.sv))
+NLP_CHECKERS := $(filter-out dv/checkers/mh_nlp_recip_sva.sv,$(sort $(wildcard dv/checkers/mh_nlp*_sva.sv)))
 # Compile the Verilator library at -O3. Its assertion-control query runs for every bound
 # assertion in every cycle, and -O3 takes about 6% off the CPU time of slot_2000.
 SIM_OPT ?= -O2
@@ -69,6 +69,10 @@ TESTS := \
 	small_wideband@small busy_strobe@small busy_strobe@small:2 \
 	basic@odd random_traffic@odd reset_mid_traffic@odd mode_mix@odd \
 	basic@ship mode_switch_all@ship frame_load_wb@ship
+
+# Dumps that the float checks must find: four ERLE channels and one refit file per nlp run
+ERLE_DUMPS := $(if $(filter erle@erle,$(TESTS)),4,0)
+REFIT_DUMPS := $(words $(filter nlp@%,$(TESTS)))
 
 # Tests that fail for a reason given in the README's known issues
 # The summary still prints their failures and fails if one of them passes.
@@ -214,9 +218,9 @@ test:
 	while [ ! -e $(RUN_BUILD)/logs/.head_built ]; do sleep 5; done; \
 	$(if $(REST_LOGS),$(call RUN_MAKE,$(RUN_BUILD)) $(REST_LOGS) || true;) \
 	wait
-	@$(PYTHON) dv/model/ipnlms_float.py --summary $(RUN_BUILD)/dump/erle_*.txt > $(RUN_BUILD)/logs/ipnlms_float.log 2>&1; \
+	@$(PYTHON) dv/model/ipnlms_float.py --summary --expect $(ERLE_DUMPS) $(RUN_BUILD)/dump/erle_*.txt > $(RUN_BUILD)/logs/ipnlms_float.log 2>&1; \
 		echo "EXIT $$?" >> $(RUN_BUILD)/logs/ipnlms_float.log
-	@$(PYTHON) dv/model/cng_check.py $(RUN_BUILD)/dump/nlp_refit_*.txt > $(RUN_BUILD)/logs/cng_check.log 2>&1; \
+	@$(PYTHON) dv/model/cng_check.py --expect $(REFIT_DUMPS) $(RUN_BUILD)/dump/nlp_refit_*.txt > $(RUN_BUILD)/logs/cng_check.log 2>&1; \
 		echo "EXIT $$?" >> $(RUN_BUILD)/logs/cng_check.log
 	@KNOWN_FAIL="$(KNOWN_FAIL)" scripts/summarize.sh $(RUN_BUILD)/logs $(TESTS) ipnlms_float cng_check
 

@@ -240,6 +240,8 @@ def check_file(path, stats):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("dumps", nargs="+", help="refit dumps written by the NLP testbenches")
+    parser.add_argument("--expect", type=int, default=0,
+                        help="number of refit dumps that must be present")
     args = parser.parse_args()
 
     stats = {name: 0 for name in OUTCOMES}
@@ -260,8 +262,11 @@ def main():
     print(f"cng_check: {stats['ill_conditioned']} ill-conditioned fits checked for stability only")
     print(f"cng_check: {stats['levels']} comfort-noise levels, largest error "
           f"{stats['worst_level']:.3f} dB (limit {LEVEL_TOLERANCE_DB})")
-    if stats["accepted"] == 0:
-        print("cng_check: FAILED, no accepted refit to check")
+    if args.expect and len(args.dumps) != args.expect:
+        print(f"cng_check: FAILED, {len(args.dumps)} dumps where {args.expect} are expected")
+        return 1
+    if stats["accepted"] == 0 or stats["compared"] == 0 or stats["levels"] == 0:
+        print("cng_check: FAILED, no accepted refit, floating-point comparison or level to check")
         return 1
     if failures:
         print(f"cng_check: FAILED, {failures} disagreements")

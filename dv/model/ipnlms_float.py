@@ -201,6 +201,8 @@ def main():
     parser.add_argument("dumps", nargs="+", metavar="DUMP")
     parser.add_argument("--summary", action="store_true",
                         help="print only failing windows and the channel summaries")
+    parser.add_argument("--expect", type=int, default=0,
+                        help="number of channel dumps that must be present")
     args = parser.parse_args()
 
     passed = 0
@@ -217,6 +219,9 @@ def main():
             failed += 1
 
     print(f"ipnlms_float: {passed} passed, {failed} failed")
+    if args.expect and len(args.dumps) != args.expect:
+        print(f"ipnlms_float: FAILED, {len(args.dumps)} dumps where {args.expect} are expected")
+        return 1
     return 0 if failed == 0 else 1
 
 
