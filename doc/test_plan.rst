@@ -439,12 +439,14 @@ Tests
        edge 445 ms in, found by the consecutive-block test, and 2080 Hz without
        reversals. ANSWER within 80 ms, REVERSAL within 30 ms of the first
        reversal and never without one, passes disabled with Sout = Sin,
-       release 25 to 27 blocks after the tone
+       release 25 to 27 blocks after the tone. ``CH_TONE`` of every tone
+       channel is read every 10 ms against the model, so an ANSWER or
+       release of the block one block away from the model's fails
    * - ``tone_reject``
      - mid
      - No ANSWER for tones 150 Hz off frequency (narrowband and wideband), 7 dB
        under the level threshold or 25 ms long, and no REVERSAL for reversals
-       every 300 ms or 600 ms
+       every 300 ms or 600 ms, with ``CH_TONE`` read once per 10 ms block
    * - ``tone_release``
      - mid
      - Reversals at block edges on Sin (narrowband) and Rin (wideband), release

@@ -1611,10 +1611,8 @@ package mh_tb_det_tests_pkg;
 
       for (int f = 1; f <= frames_of(tone_ms + ReleaseLimitMs + BlockMarginMs); f++) begin
         wait_frames(1);
-        if (f % 400 == 0) begin
-          read_tones();
-          note($sformatf("tone, %0d ms", f / 8));
-        end
+        if (f % 80 == 0) read_tones();
+        if (f % 400 == 0) note($sformatf("tone, %0d ms", f / 8));
       end
       check_quiet("end");
       for (int c = 0; c < 4; c++) begin
@@ -1662,10 +1660,8 @@ package mh_tb_det_tests_pkg;
       start_tones();
       for (int f = 1; f <= frames_of(ToneMs + TailMs); f++) begin
         wait_frames(1);
-        if (f % 400 == 0) begin
-          read_tones();
-          note($sformatf("tone, %0d ms", f / 8));
-        end
+        if (f % 80 == 0) read_tones();
+        if (f % 400 == 0) note($sformatf("tone, %0d ms", f / 8));
       end
       check_quiet("end");
       for (int c = 0; c < 6; c++) judge(c);
