@@ -238,6 +238,7 @@ size.
 | mh_tone | shipped | 27,475 | 1 | 4,281 um2 | 42.6% | +169 ps | +79 ps | +356 ps | +18 ps | 27,725 of 27,725 | 0 |
 | mh_dtd | shipped | 13,219 | 1 | 2,575 um2 | 40.7% | +313 ps | +59 ps | +423 ps | +7 ps | 13,487 of 13,487 | 0 |
 | mh_norm | shipped | 36,654 | 0 | 4,959 um2 | 40.8% | +77 ps | +56 ps | +428 ps | +25 ps | 37,036 of 37,036 | 0 |
+| mh_nlp | shipped | 29,038 | 3 | 6,018 um2 | 40.5% | +39 ps | +51 ps | +409 ps | +32 ps | 29,421 of 29,421 | 0 |
 
 ## Known issues
 
@@ -271,8 +272,8 @@ layout, and the items below are open.
   118 s plain and 235 s with cover points only, on a loaded machine), and an
   instrumented mid build takes 177 s of CPU at -O1 against 300 s at -O2, with
   the same run time and coverage data for `cng_restart`.
-- Layout has passed for mh_filt, mh_tone, mh_frame (16 channels), mh_dtd and
-  mh_norm.
+- Layout has passed for mh_filt, mh_tone, mh_frame (16 channels), mh_dtd,
+  mh_norm and mh_nlp.
   The first three were timed with port budgets from the ideal clock edge.
   mh_dtd passed on its second attempt, after its first missed hold at BC on
   three macro address pins by up to 5.1 ps, because routing lowered the hold
@@ -293,8 +294,7 @@ layout, and the items below are open.
 - mh_norm passed once its route was run again alone from the global route of
   the earlier run, which the out-of-memory killer had stopped at 12 GB beside
   another router and a CI run. Its detailed router took 11 GB.
-- mh_nlp reached global routing in an earlier run with +7.6 ps setup and
-  +3.7 ps hold at WC. mh_regs has not been laid out.
+- mh_regs has not been laid out.
 
 ## Limitations
 
