@@ -32,12 +32,18 @@ RUN_FLAGS := +verilator+rand+reset+2
 COV_FLAGS :=
 COV_VLT = $(filter %.vlt,$(COV_FLAGS))
 COV_BUILD := $(BUILD)/cov
+COV_USER_BUILD := $(BUILD)/cov_user
 COV_TARGET := 90
 
-# COVERAGE=1 runs the tests on instrumented binaries in $(COV_BUILD)
+# COVERAGE=1 runs the tests on instrumented binaries in $(COV_BUILD) and $(COV_USER_BUILD)
 COVERAGE ?=
 RUN_BUILD := $(if $(COVERAGE),$(COV_BUILD),$(BUILD))
 COV_RUN_FLAGS := --coverage-line --coverage-user dv/coverage/exclusions.vlt
+COV_USER_FLAGS := --coverage-user
+
+# Compile the line-coverage binaries at -O1
+# It takes about 40% off their compile, and their runs were no slower than at -O2.
+COV_OPT := -O1
 
 # Parameter sets of the top-level testbench
 CONFIG_ship :=
@@ -112,9 +118,10 @@ elab: $(RTL_SRC)
 	@echo "elab: passed"
 
 # Build one testbench binary per parameter set
+# Write it under a temporary name, because two builds of the test step may make it at once
 $(BUILD)/rtl.f: $(RTL_F)
 	@mkdir -p $(BUILD)
-	@sed 's|rtl/|$(RTL_DIR)/|' $(RTL_F) > $@
+	@sed 's|rtl/|$(RTL_DIR)/|' $(RTL_F) > $@.$$$$ && mv $@.$$$$ $@
 
 $(BUILD)/sim_%/sim: $(BUILD)/rtl.f $(RTL_SRC) $(TB_SRC) $(CHECKERS) $(COV_VLT)
 	@echo "build: testbench $*$(if $(COV_FLAGS), with coverage)"
@@ -160,35 +167,50 @@ test_seed = $(or $(word 2,$(subst :, ,$(1))),1)
 test_binary = $(call binary,$(call test_name,$(1)),$(call test_config,$(1)))
 
 # Tests that run on the plain binary under COVERAGE=1 too, and so add no coverage data
-# The instrumented slot_2000 costs twice the CPU of the plain run and would set the length
+# Even the cover points alone double the CPU of slot_2000, and it would set the length
 # of the whole CI run on two cores.
 COV_PLAIN := slot_2000@ship
+
+# Long tests that run with their cover points alone under COVERAGE=1
+# Every line and branch point that they reach is reached by the other runs too, as the
+# test plan shows. dtd_epc and nlp_reversal keep their line data, because each of them
+# reaches branches that no other run does.
+COV_USER := erle@erle pulse_far_end@erle cng_level@erle dtd_fresh_delay@erle \
+	nlp_gating@mid cng_tone_background@mid clear_while_frozen@mid dtd_fine@mid \
+	tone_detect@mid tone_reject@mid tone_release@mid tone_threshold@mid
+
+# Binary of a test under COVERAGE=1, given the plain and the line-coverage build folders
+cov_folder = $(if $(filter $(1),$(COV_PLAIN)),$(2),$(if $(filter $(1),$(COV_USER)),$(COV_USER_BUILD),$(3)))
+cov_binary = $(patsubst $(BUILD)/%,$(call cov_folder,$(1),$(2),$(3))/%,$(call test_binary,$(1)))
 PLAIN_BUILD ?= $(BUILD)
 is_plain = $(and $(COV_FLAGS),$(filter $(1),$(COV_PLAIN)))
-log_binary = $(if $(call is_plain,$(1)),$(patsubst $(BUILD)/%,$(PLAIN_BUILD)/%,$(call test_binary,$(1))),$(call test_binary,$(1)))
+log_binary = $(if $(COV_FLAGS),$(call cov_binary,$(1),$(PLAIN_BUILD),$(BUILD)),$(call test_binary,$(1)))
 coverage_args = $(if $(COV_FLAGS),$(if $(call is_plain,$(1)),,+verilator+coverage+file+$(BUILD)/dat/$(subst :,_,$(1)).dat))
 
 TEST_LOGS := $(foreach t,$(TESTS),$(BUILD)/logs/$(subst :,_,$(t)).log)
 RUN_LOGS := $(patsubst $(BUILD)/%,$(RUN_BUILD)/%,$(TEST_LOGS))
 COV_TESTS := $(filter-out $(COV_PLAIN),$(TESTS))
 COV_DATA := $(foreach t,$(COV_TESTS),$(COV_BUILD)/dat/$(subst :,_,$(t)).dat)
-COV_BINARIES := $(sort $(foreach t,$(COV_TESTS),$(patsubst $(BUILD)/%,$(COV_BUILD)/%,$(call test_binary,$(t)))))
+COV_BINARIES := $(sort $(foreach t,$(filter-out $(COV_PLAIN) $(COV_USER),$(TESTS)),$(call cov_binary,$(t),$(BUILD),$(COV_BUILD))))
+USER_BINARIES := $(sort $(foreach t,$(filter $(COV_USER),$(TESTS)),$(call cov_binary,$(t),$(BUILD),$(COV_BUILD))))
 PLAIN_BINARIES := $(sort $(foreach t,$(filter $(COV_PLAIN),$(TESTS)),$(call test_binary,$(t))))
 PLAIN_MAKE = $(MAKE) --no-print-directory -k -j $(or $(1),$(JOBS)) BUILD=$(BUILD)
+USER_MAKE = $(MAKE) --no-print-directory -k -j $(or $(1),$(JOBS)) BUILD=$(COV_USER_BUILD) COV_FLAGS="$(COV_USER_FLAGS)"
 RUN_MAKE = $(MAKE) --no-print-directory -k -j $(or $(2),$(JOBS)) BUILD=$(1) PLAIN_BUILD=$(BUILD) \
-	COV_FLAGS="$(if $(COVERAGE),$(COV_RUN_FLAGS))"
+	COV_USER_BUILD=$(COV_USER_BUILD) $(if $(COVERAGE),COV_FLAGS="$(COV_RUN_FLAGS)" SIM_OPT=$(COV_OPT))
 
 # The head of the test list and the rest, each with the binaries that its runs need
-run_plain = $(if $(COVERAGE),$(filter $(1),$(COV_PLAIN)))
-run_binary = $(if $(call run_plain,$(1)),$(call test_binary,$(1)),$(patsubst $(BUILD)/%,$(RUN_BUILD)/%,$(call test_binary,$(1))))
+run_binary = $(if $(COVERAGE),$(call cov_binary,$(1),$(BUILD),$(COV_BUILD)),$(call test_binary,$(1)))
+run_make = $(if $(filter $(1),$(PLAIN_BINARIES)),$(call PLAIN_MAKE,$(2)),$(if $(filter $(1),$(USER_BINARIES)),$(call USER_MAKE,$(2)),$(call RUN_MAKE,$(RUN_BUILD),$(2))))
 HEAD := $(firstword $(TESTS))
 HEAD_BINARY := $(call run_binary,$(HEAD))
 HEAD_LOG := $(firstword $(RUN_LOGS))
-HEAD_MAKE = $(if $(call run_plain,$(HEAD)),$(call PLAIN_MAKE,1),$(call RUN_MAKE,$(RUN_BUILD),1))
 REST := $(wordlist 2,$(words $(TESTS)),$(TESTS))
 REST_LOGS := $(wordlist 2,$(words $(RUN_LOGS)),$(RUN_LOGS))
-REST_BINARIES := $(filter-out $(HEAD_BINARY),$(sort $(foreach t,$(REST),$(if $(call run_plain,$(t)),,$(call run_binary,$(t))))))
-REST_PLAIN := $(filter-out $(HEAD_BINARY),$(sort $(foreach t,$(REST),$(if $(call run_plain,$(t)),$(call run_binary,$(t))))))
+REST_BINARIES := $(filter-out $(HEAD_BINARY),$(sort $(foreach t,$(REST),$(call run_binary,$(t)))))
+REST_PLAIN := $(filter $(PLAIN_BINARIES),$(REST_BINARIES))
+REST_USER := $(filter $(USER_BINARIES),$(REST_BINARIES))
+REST_LINE := $(filter-out $(REST_PLAIN) $(REST_USER),$(REST_BINARIES))
 
 define test_rule
 $(BUILD)/logs/$(subst :,_,$(1)).log: $(call log_binary,$(1))
@@ -207,10 +229,11 @@ $(foreach t,$(TESTS),$(eval $(call test_rule,$(t))))
 test:
 	@rm -rf $(RUN_BUILD)/logs $(RUN_BUILD)/dump $(RUN_BUILD)/dat
 	@mkdir -p $(RUN_BUILD)/dat $(RUN_BUILD)/logs
-	@{ $(HEAD_MAKE) $(HEAD_BINARY) || true; touch $(RUN_BUILD)/logs/.head_built; \
+	@{ $(call run_make,$(HEAD_BINARY),1) $(HEAD_BINARY) || true; touch $(RUN_BUILD)/logs/.head_built; \
 		$(call RUN_MAKE,$(RUN_BUILD),1) $(HEAD_LOG) || true; } & \
 	$(if $(REST_PLAIN),$(PLAIN_MAKE) $(REST_PLAIN) || true;) \
-	$(if $(REST_BINARIES),$(call RUN_MAKE,$(RUN_BUILD)) $(REST_BINARIES) || true;) \
+	$(if $(REST_USER),$(USER_MAKE) $(REST_USER) || true;) \
+	$(if $(REST_LINE),$(call RUN_MAKE,$(RUN_BUILD)) $(REST_LINE) || true;) \
 	while [ ! -e $(RUN_BUILD)/logs/.head_built ]; do sleep 5; done; \
 	$(if $(REST_LOGS),$(call RUN_MAKE,$(RUN_BUILD)) $(REST_LOGS) || true;) \
 	wait
@@ -222,11 +245,13 @@ test:
 
 # Measure line, branch and cover-point coverage over the test list
 # The runs of `make test COVERAGE=1` are reused while their binaries are current,
-# so CI simulates every test once. The tests of COV_PLAIN run but add no data.
+# so CI simulates every test once. The tests of COV_PLAIN run but add no data, and
+# those of COV_USER add their cover points only.
 coverage: COVERAGE := 1
 coverage:
 	@mkdir -p $(COV_BUILD)/dat
 	@$(if $(PLAIN_BINARIES),$(PLAIN_MAKE) $(PLAIN_BINARIES) || true)
+	@$(if $(USER_BINARIES),$(USER_MAKE) $(USER_BINARIES) || true)
 	@$(call RUN_MAKE,$(COV_BUILD)) $(COV_BINARIES) || true
 	@$(call RUN_MAKE,$(COV_BUILD)) $(patsubst $(BUILD)/%,$(COV_BUILD)/%,$(TEST_LOGS)) || true
 	@rm -rf $(COV_BUILD)/annotate

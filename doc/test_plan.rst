@@ -628,22 +628,79 @@ can leave the list. The list is empty at present. The merged data and
 annotated sources are left in ``build/cov``.
 
 Every test except ``slot_2000`` runs once for both its verdict and its coverage.
-``make test COVERAGE=1`` runs the test list on binaries built with
-``--coverage-line --coverage-user`` in ``build/cov`` and writes one coverage
-file per run. ``make coverage`` then reuses those runs as long as their
-binaries are current, and runs the tests itself only when they are missing or
-out of date. CI runs the tests in this way. Instrumentation adds counters
-only, so a test passes or fails the same with and without ``COVERAGE=1``.
+``make test COVERAGE=1`` runs the test list on instrumented binaries and writes
+one coverage file per run. ``make coverage`` then reuses those runs as long as
+their binaries are current, and runs the tests itself only when they are
+missing or out of date. CI runs the tests in this way. Instrumentation adds
+counters only, so a test passes or fails the same with and without
+``COVERAGE=1``. The Makefile gives every test one of three binaries under
+``COVERAGE=1``:
 
-Instrumentation roughly doubles the CPU time of a run (23.5 s against 47.0 s
-for 40 frames of ``slot_2000``), but a single instrumented pass still costs less
-than a plain pass followed by a coverage pass. ``slot_2000`` is the exception.
-It is listed in ``COV_PLAIN`` in the Makefile, so it runs on the plain
-shipped-size binary under ``COVERAGE=1`` as well and leaves no coverage file.
-Instrumented, it would take about twice its 949 s of CPU and would set the
-length of the whole CI run. The line, branch and cover-point figures are
-therefore taken over every other test of the list, which includes the three
-other shipped-size tests.
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Binary
+     - Coverage data
+   * - Most tests
+     - ``--coverage-line --coverage-user`` at ``-O1``, in ``build/cov``
+     - Lines, branches and cover points
+   * - The long runs listed in ``COV_USER``
+     - ``--coverage-user`` at ``-O2``, in ``build/cov_user``
+     - Cover points only
+   * - ``slot_2000``, listed in ``COV_PLAIN``
+     - The plain binary in ``build``
+     - None
+
+Both kinds of instrumentation cost CPU. The runs of ``tone_threshold`` below
+were made on a loaded machine, so only the ratios of each pair count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Binary of ``tone_threshold``
+     - CPU, run one after the other
+     - CPU, run side by side
+   * - Plain
+     - 118 s
+     -
+   * - Cover points alone
+     - 235 s
+     - 296 s
+   * - Lines, branches and cover points
+     -
+     - 468 s
+
+The cover points alone double a plain run, and the line and branch counters
+add more than half again. A long run therefore saves more than a third of its
+CPU with its cover points alone. ``slot_2000`` stays plain, because the cover
+points alone would add to it in the same way, and the plain binaries of ``make
+test`` carry no coverage for the same reason.
+
+The line-coverage binaries are compiled at ``-O1``. This took the mid build
+from 300 s to 177 s of CPU, while ``cng_restart`` ran in 88 s on it against
+89 s on the ``-O2`` binary, side by side.
+
+A long run goes into ``COV_USER`` only when every line and branch point that it
+reaches is also reached by a run that keeps its line data. This was checked
+over the coverage files of 43 runs with line data, among them every long run.
+Merged in full, they gave 788 of 793 lines (99.4%), 913 of 932 branches (98.0%)
+and 76 of the 82 cover points. Merged again with the runs of ``COV_USER`` cut
+down to their cover points, they gave the same figures, the same uncovered
+points and the same hit count for every cover point. The other runs of the
+list add the same points to both merges, so they cannot make the two differ.
+``dtd_epc`` and ``nlp_reversal`` are long runs as well but keep their line
+data. Among the runs that keep it, only ``dtd_epc`` reaches the two arms of the
+step choice in ``mh_norm`` that keep the configured step while the boost or the
+fine flag is set, and only ``nlp_reversal`` reaches a tone block that ends
+without qualifying in ``mh_tone_path``. The cover points of ``tone_threshold``
+came out with the same counts from both kinds of binary.
+
+The check must be repeated when a test or the RTL changes in a way that could
+move a line or branch point into one of these runs alone. Run ``make test
+COVERAGE=1 COV_USER=`` and ``make coverage COV_USER=``, which give every test
+except ``slot_2000`` its line data, and compare the uncovered points that the
+report names with those of a normal run.
 
 Lines that no input can reach are excluded in ``dv/coverage/exclusions.vlt``.
 Every exclusion carries its reason there, and a line is excluded only when the
