@@ -683,18 +683,16 @@ from 300 s to 177 s of CPU, while ``cng_restart`` ran in 88 s on it against
 
 A long run goes into ``COV_USER`` only when every line and branch point that it
 reaches is also reached by a run that keeps its line data. This was checked
-over the coverage files of 43 runs with line data, among them every long run.
-Merged in full, they gave 788 of 793 lines (99.4%), 913 of 932 branches (98.0%)
-and 76 of the 82 cover points. Merged again with the runs of ``COV_USER`` cut
-down to their cover points, they gave the same figures, the same uncovered
-points and the same hit count for every cover point. The other runs of the
-list add the same points to both merges, so they cannot make the two differ.
-``dtd_epc`` and ``nlp_reversal`` are long runs as well but keep their line
-data. Among the runs that keep it, only ``dtd_epc`` reaches the two arms of the
-step choice in ``mh_norm`` that keep the configured step while the boost or the
-fine flag is set, and only ``nlp_reversal`` reaches a tone block that ends
-without qualifying in ``mh_tone_path``. The cover points of ``tone_threshold``
-came out with the same counts from both kinds of binary.
+over the coverage files of all 54 runs, each made with line data. Merged in
+full, they gave 788 of 793 lines (99.4%), 913 of 932 branches (98.0%) and all
+82 cover points. Merged again with the runs of ``COV_USER`` cut down to their
+cover points, they gave the same figures, the same uncovered points and the
+same hit count for every cover point. ``dtd_epc`` and ``nlp_reversal`` are long
+runs as well but keep their line data. Among the runs that keep it, only
+``dtd_epc`` reaches the arm of the step choice in ``mh_norm`` that keeps the
+configured step while the boost is set, and only ``nlp_reversal`` reaches a
+tone block that ends without qualifying in ``mh_tone_path``. The cover points
+of ``tone_threshold`` came out with the same counts from both kinds of binary.
 
 The check must be repeated when a test or the RTL changes in a way that could
 move a line or branch point into one of these runs alone. Run ``make test
