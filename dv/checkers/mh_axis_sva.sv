@@ -1,5 +1,8 @@
 // AXI4-Stream port checker
 
+// Keep the checker out of line and branch coverage, which counts the RTL only
+/* verilator coverage_off */
+
 `include "mh_defs.vh"
 
 module mh_axis_sva #(
@@ -33,8 +36,16 @@ module mh_axis_sva #(
     ))
     else $error("%m: tdata or tuser changed while stalled");
 
+    // Mark a stalled beat, outside reset as the sequence attempt starts
+    logic stalled_reg;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) stalled_reg <= 1'b0;
+      else stalled_reg <= tvalid && !tready;
+    end
+
     c_stall :
-    cover property (@(posedge clk) disable iff (!rst_n) tvalid && !tready ##1 tvalid && tready);
+    cover property (@(posedge clk iff stalled_reg) disable iff (!rst_n) stalled_reg && tvalid && tready);
   end else begin : g_slave
     a_ready_in_reset :
     assert property (@(posedge clk) !rst_n |-> !tready)
@@ -46,7 +57,8 @@ module mh_axis_sva #(
     else $error("%m: tready low outside reset");
 
     c_beat :
-    cover property (@(posedge clk) disable iff (!rst_n) tvalid && tready && tuser != '0);
+    cover property (@(posedge clk iff (tvalid && tready)) disable iff (!rst_n)
+        tvalid && tready && tuser != '0);
   end
 
 endmodule

@@ -1,5 +1,8 @@
 // Functional cover points
 
+// Keep the checker out of line and branch coverage, which counts the RTL only
+/* verilator coverage_off */
+
 `include "mh_defs.vh"
 
 module mh_cover_sva #(
@@ -273,217 +276,289 @@ module mh_cover_sva #(
     end
   end
 
+  // Keep the values of the previous edge for the edge and reset cover points
+  // These follow every edge, in reset too, as $past would.
+  logic        rst_prev_reg;
+  logic        strobe_prev_reg;
+  logic        engine_busy_prev_reg;
+  logic        nlp_busy_prev_reg;
+  logic        accepted_prev_reg;
+  logic [31:0] since_accept_prev_reg;
+  logic        sout_held_prev_reg;
+  logic        refit_busy_prev_reg;
+  logic [31:0] wideband_prev_reg;
+  logic [31:0] boost_prev_reg;
+  logic [31:0] fine_prev_reg;
+  logic [31:0] tone_disable_prev_reg;
+  logic [31:0] nlp_off_prev_reg;
+
+  always_ff @(posedge clk) begin
+    rst_prev_reg <= rst_n;
+    strobe_prev_reg <= frame_strobe;
+    engine_busy_prev_reg <= engine_busy;
+    nlp_busy_prev_reg <= nlp_busy;
+    accepted_prev_reg <= accepted_reg;
+    since_accept_prev_reg <= since_accept_reg;
+    sout_held_prev_reg <= m_sout_tvalid && !m_sout_tready;
+    refit_busy_prev_reg <= refit_busy;
+    wideband_prev_reg <= cfg_wideband;
+    boost_prev_reg <= dtd_boost;
+    fine_prev_reg <= dtd_fine;
+    tone_disable_prev_reg <= tone_disable;
+    nlp_off_prev_reg <= tone_nlp_off;
+  end
+
+  // Mark the cycle after an accepted strobe, and a configuration write met by the strobe
+  // Both start out of reset only, as the attempt of a sequence under disable iff does.
+  logic accept_prev_reg;
+  logic write_at_strobe_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accept_prev_reg <= 1'b0;
+      write_at_strobe_reg <= 1'b0;
+    end else begin
+      accept_prev_reg <= frame_accept;
+      write_at_strobe_reg <= config_write && frame_strobe;
+    end
+  end
+
+  // Sample each cover point only on the event that its condition needs
+  // The gate reads the value before the edge, as the sampled property does, because the
+  // testbench and the design change their signals with nonblocking assignments. Each
+  // property keeps its whole condition.
+  wire detector_event = dtd_epc || dtd_diverge || dtd_clear_valid || tone_answer || tone_reversal;
+  wire port_event = frame_reject || overrun_rin_valid || overrun_sin_valid || illegal_rin ||
+      illegal_sin || underrun_valid || unexpected_valid || drop_sout_valid || drop_rout_valid ||
+      late_sout || late_rout;
+  wire flag_event = ((dtd_freeze ^ freeze_prev_reg) | (dtd_boost ^ boost_prev_reg) |
+      (dtd_fine ^ fine_prev_reg) | (tone_disable ^ tone_disable_prev_reg) |
+      (tone_nlp_off ^ nlp_off_prev_reg)) != 32'd0;
+  wire fine_boost_event = (dtd_fine & dtd_boost) != 32'd0;
+  wire reset_event = rst_n != rst_prev_reg;
+  wire sout_held_event = m_sout_tvalid && !m_sout_tready;
+  wire rout_held_event = m_rout_tvalid && !m_rout_tready;
+  wire recip_wait_event = lp_recip_req && !lp_recip_ready;
+  wire restart_event = chan_restart != 32'd0;
+  wire refit_start_event = refit_busy && !refit_busy_prev_reg;
+
   // Required corner cases
   c_corner_all_to_wideband :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      frame_accept ##1 (cfg_wideband & ChannelMask) == ChannelMask && ($past(
-      cfg_wideband
-  ) & ChannelMask) == 32'd0);
+  cover property (@(posedge clk iff accept_prev_reg) disable iff (!rst_n)
+      accept_prev_reg && (cfg_wideband & ChannelMask) == ChannelMask &&
+      (wideband_prev_reg & ChannelMask) == 32'd0);
 
   c_corner_all_to_narrowband :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      frame_accept ##1 (cfg_wideband & ChannelMask) == 32'd0 && ($past(
-      cfg_wideband
-  ) & ChannelMask) == ChannelMask);
+  cover property (@(posedge clk iff accept_prev_reg) disable iff (!rst_n)
+      accept_prev_reg && (cfg_wideband & ChannelMask) == 32'd0 &&
+      (wideband_prev_reg & ChannelMask) == ChannelMask);
 
   c_corner_write_before_strobe :
-  cover property (@(posedge clk) disable iff (!rst_n) config_write && frame_strobe ##1 frame_accept);
+  cover property (@(posedge clk iff frame_accept) disable iff (!rst_n) write_at_strobe_reg && frame_accept);
 
   c_corner_epc_after_double_talk :
-  cover property (@(posedge clk) disable iff (!rst_n) dtd_epc && talk_seen_reg[record_channel_reg]);
+  cover property (@(posedge clk iff detector_event) disable iff (!rst_n)
+      dtd_epc && talk_seen_reg[record_channel_reg]);
 
   c_corner_clipped_sin_far_silent :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff norm_far_valid) disable iff (!rst_n)
       norm_far_valid && !norm_far_active && record_full_scale_reg);
 
   c_corner_answer_in_comfort_noise :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff detector_event) disable iff (!rst_n)
       tone_answer && nlp_gate_reg[record_channel_reg] && nlp_fit_reg[record_channel_reg]);
 
   c_corner_reversal_after_comfort_noise :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff detector_event) disable iff (!rst_n)
       tone_reversal && noise_at_answer_reg[record_channel_reg]);
 
   // Event kinds
   c_event_strobe_accepted :
-  cover property (@(posedge clk) disable iff (!rst_n) frame_accept);
+  cover property (@(posedge clk iff frame_accept) disable iff (!rst_n) frame_accept);
 
   c_event_strobe_ignored :
-  cover property (@(posedge clk) disable iff (!rst_n) frame_reject);
+  cover property (@(posedge clk iff port_event) disable iff (!rst_n) frame_reject);
 
   c_event_overrun_rin :
-  cover property (@(posedge clk) disable iff (!rst_n) overrun_rin_valid);
+  cover property (@(posedge clk iff port_event) disable iff (!rst_n) overrun_rin_valid);
 
   c_event_overrun_sin :
-  cover property (@(posedge clk) disable iff (!rst_n) overrun_sin_valid);
+  cover property (@(posedge clk iff port_event) disable iff (!rst_n) overrun_sin_valid);
 
   c_event_overrun_both :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff port_event) disable iff (!rst_n)
       overrun_rin_valid && overrun_sin_valid && overrun_rin_channel == overrun_sin_channel);
 
   c_event_illegal_rin :
-  cover property (@(posedge clk) disable iff (!rst_n) illegal_rin);
+  cover property (@(posedge clk iff port_event) disable iff (!rst_n) illegal_rin);
 
   c_event_illegal_sin :
-  cover property (@(posedge clk) disable iff (!rst_n) illegal_sin);
+  cover property (@(posedge clk iff port_event) disable iff (!rst_n) illegal_sin);
 
   c_event_illegal_both :
-  cover property (@(posedge clk) disable iff (!rst_n) illegal_rin && illegal_sin);
+  cover property (@(posedge clk iff port_event) disable iff (!rst_n) illegal_rin && illegal_sin);
 
   c_event_underrun :
-  cover property (@(posedge clk) disable iff (!rst_n) underrun_valid && underrun_map != 64'd0);
+  cover property (@(posedge clk iff port_event) disable iff (!rst_n) underrun_valid && underrun_map != 64'd0);
 
   c_event_unexpected :
-  cover property (@(posedge clk) disable iff (!rst_n) unexpected_valid);
+  cover property (@(posedge clk iff port_event) disable iff (!rst_n) unexpected_valid);
 
   c_event_drop_sout :
-  cover property (@(posedge clk) disable iff (!rst_n) drop_sout_valid);
+  cover property (@(posedge clk iff port_event) disable iff (!rst_n) drop_sout_valid);
 
   c_event_drop_rout :
-  cover property (@(posedge clk) disable iff (!rst_n) drop_rout_valid);
+  cover property (@(posedge clk iff port_event) disable iff (!rst_n) drop_rout_valid);
 
   c_event_drop_both :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff port_event) disable iff (!rst_n)
       drop_sout_valid && drop_rout_valid && drop_sout_channel == drop_rout_channel);
 
   c_event_late_sout :
-  cover property (@(posedge clk) disable iff (!rst_n) late_sout);
+  cover property (@(posedge clk iff port_event) disable iff (!rst_n) late_sout);
 
   c_event_late_rout :
-  cover property (@(posedge clk) disable iff (!rst_n) late_rout);
+  cover property (@(posedge clk iff port_event) disable iff (!rst_n) late_rout);
 
   c_event_epc :
-  cover property (@(posedge clk) disable iff (!rst_n) dtd_epc);
+  cover property (@(posedge clk iff detector_event) disable iff (!rst_n) dtd_epc);
 
   c_event_diverge :
-  cover property (@(posedge clk) disable iff (!rst_n) dtd_diverge);
+  cover property (@(posedge clk iff detector_event) disable iff (!rst_n) dtd_diverge);
 
   c_event_tone_answer :
-  cover property (@(posedge clk) disable iff (!rst_n) tone_answer);
+  cover property (@(posedge clk iff detector_event) disable iff (!rst_n) tone_answer);
 
   c_event_tone_reversal :
-  cover property (@(posedge clk) disable iff (!rst_n) tone_reversal);
+  cover property (@(posedge clk iff detector_event) disable iff (!rst_n) tone_reversal);
 
   // Pass modes
   c_mode_adapt :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_taken && rec_mode == `MH_MODE_ADAPT);
+  cover property (@(posedge clk iff rec_taken) disable iff (!rst_n) rec_taken && rec_mode == `MH_MODE_ADAPT);
 
   c_mode_clear :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_taken && rec_mode == `MH_MODE_CLEAR);
+  cover property (@(posedge clk iff rec_taken) disable iff (!rst_n) rec_taken && rec_mode == `MH_MODE_CLEAR);
 
   c_mode_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_taken && rec_mode == `MH_MODE_HOLD);
+  cover property (@(posedge clk iff rec_taken) disable iff (!rst_n) rec_taken && rec_mode == `MH_MODE_HOLD);
 
   c_mode_hold_zero :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_taken && rec_mode == `MH_MODE_HOLD_ZERO);
+  cover property (@(posedge clk iff rec_taken) disable iff (!rst_n)
+      rec_taken && rec_mode == `MH_MODE_HOLD_ZERO);
 
   c_mode_disabled :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_taken && rec_disable);
+  cover property (@(posedge clk iff rec_taken) disable iff (!rst_n) rec_taken && rec_disable);
 
   c_mode_missing :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_taken && rec_missing);
+  cover property (@(posedge clk iff rec_taken) disable iff (!rst_n) rec_taken && rec_missing);
 
   // Detector states
   c_detector_double_talk_start :
-  cover property (@(posedge clk) disable iff (!rst_n) talk_rise != 32'd0);
+  cover property (@(posedge clk iff flag_event) disable iff (!rst_n) talk_rise != 32'd0);
 
   c_detector_double_talk_end :
-  cover property (@(posedge clk) disable iff (!rst_n) talk_fall != 32'd0);
+  cover property (@(posedge clk iff flag_event) disable iff (!rst_n) talk_fall != 32'd0);
 
   c_detector_boost_start :
-  cover property (@(posedge clk) disable iff (!rst_n) (dtd_boost & ~$past(dtd_boost)) != 32'd0);
+  cover property (@(posedge clk iff flag_event) disable iff (!rst_n) (dtd_boost & ~boost_prev_reg) != 32'd0);
 
   c_detector_boost_end :
-  cover property (@(posedge clk) disable iff (!rst_n) (~dtd_boost & $past(dtd_boost)) != 32'd0);
+  cover property (@(posedge clk iff flag_event) disable iff (!rst_n) (~dtd_boost & boost_prev_reg) != 32'd0);
 
   c_detector_fine_start :
-  cover property (@(posedge clk) disable iff (!rst_n) (dtd_fine & ~$past(dtd_fine)) != 32'd0);
+  cover property (@(posedge clk iff flag_event) disable iff (!rst_n) (dtd_fine & ~fine_prev_reg) != 32'd0);
 
   c_detector_fine_end :
-  cover property (@(posedge clk) disable iff (!rst_n) (~dtd_fine & $past(dtd_fine)) != 32'd0);
+  cover property (@(posedge clk iff flag_event) disable iff (!rst_n) (~dtd_fine & fine_prev_reg) != 32'd0);
 
   c_detector_fine_with_boost :
-  cover property (@(posedge clk) disable iff (!rst_n) (dtd_fine & dtd_boost) != 32'd0);
+  cover property (@(posedge clk iff fine_boost_event) disable iff (!rst_n) (dtd_fine & dtd_boost) != 32'd0);
 
   c_detector_diverge_clear :
-  cover property (@(posedge clk) disable iff (!rst_n) dtd_clear_valid);
+  cover property (@(posedge clk iff detector_event) disable iff (!rst_n) dtd_clear_valid);
 
   // Tone states
   c_tone_disable_start :
-  cover property (@(posedge clk) disable iff (!rst_n) (tone_disable & ~$past(tone_disable)) != 32'd0);
+  cover property (@(posedge clk iff flag_event) disable iff (!rst_n)
+      (tone_disable & ~tone_disable_prev_reg) != 32'd0);
 
   c_tone_disable_end :
-  cover property (@(posedge clk) disable iff (!rst_n) (~tone_disable & $past(tone_disable)) != 32'd0);
+  cover property (@(posedge clk iff flag_event) disable iff (!rst_n)
+      (~tone_disable & tone_disable_prev_reg) != 32'd0);
 
   c_tone_nlp_off_start :
-  cover property (@(posedge clk) disable iff (!rst_n) (tone_nlp_off & ~$past(tone_nlp_off)) != 32'd0);
+  cover property (@(posedge clk iff flag_event) disable iff (!rst_n)
+      (tone_nlp_off & ~nlp_off_prev_reg) != 32'd0);
 
   c_tone_nlp_off_end :
-  cover property (@(posedge clk) disable iff (!rst_n) (~tone_nlp_off & $past(tone_nlp_off)) != 32'd0);
+  cover property (@(posedge clk iff flag_event) disable iff (!rst_n)
+      (~tone_nlp_off & nlp_off_prev_reg) != 32'd0);
 
   c_tone_state_answer :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff tone_stat_valid) disable iff (!rst_n)
       tone_stat_valid && tone_stat_tone[`MH_TONE_STATE_ANSWER]);
 
   c_tone_state_reversal :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff tone_stat_valid) disable iff (!rst_n)
       tone_stat_valid && tone_stat_tone[`MH_TONE_STATE_REVERSAL]);
 
   // Processor states
   c_processor_gate_close :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff nlp_stat_valid) disable iff (!rst_n)
       nlp_stat_valid && nlp_seen_reg[nlp_stat_channel] && !nlp_gate_reg[nlp_stat_channel]
       && nlp_stat_state[`MH_NLP_STATE_GATE]);
 
   c_processor_gate_open :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff nlp_stat_valid) disable iff (!rst_n)
       nlp_stat_valid && nlp_gate_reg[nlp_stat_channel] && !nlp_stat_state[`MH_NLP_STATE_GATE]);
 
   c_processor_fit_gained :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff nlp_stat_valid) disable iff (!rst_n)
       nlp_stat_valid && nlp_seen_reg[nlp_stat_channel] && !nlp_fit_reg[nlp_stat_channel]
       && nlp_stat_state[`MH_NLP_STATE_FIT]);
 
   c_processor_fit_lost :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff nlp_stat_valid) disable iff (!rst_n)
       nlp_stat_valid && nlp_fit_reg[nlp_stat_channel] && !nlp_stat_state[`MH_NLP_STATE_FIT]);
 
   c_processor_comfort_noise :
-  cover property (@(posedge clk) disable iff (!rst_n) nlp_stat_valid && nlp_stat_state == 2'b11);
+  cover property (@(posedge clk iff nlp_stat_valid) disable iff (!rst_n)
+      nlp_stat_valid && nlp_stat_state == 2'b11);
 
   // Input and output buffers
   c_buffer_rin_full :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff frame_accept) disable iff (!rst_n)
       frame_accept && (rin_written_reg & EntryMask) == EntryMask);
 
   c_buffer_sin_full :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff frame_accept) disable iff (!rst_n)
       frame_accept && (sin_written_reg & EntryMask) == EntryMask);
 
   c_buffer_rin_empty :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff frame_accept) disable iff (!rst_n)
       frame_accept && accepted_reg && rin_written_reg == 64'd0);
 
   c_buffer_sin_empty :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff frame_accept) disable iff (!rst_n)
       frame_accept && accepted_reg && sin_written_reg == 64'd0);
 
   c_buffer_output_full :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff frame_accept) disable iff (!rst_n)
       frame_accept && (sout_written_reg & EntryMask) == EntryMask);
 
   c_buffer_output_empty :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff frame_accept) disable iff (!rst_n)
       frame_accept && accepted_reg && sout_written_reg == 64'd0);
 
   c_buffer_sout_register_held :
-  cover property (@(posedge clk) disable iff (!rst_n) m_sout_tvalid && !m_sout_tready);
+  cover property (@(posedge clk iff sout_held_event) disable iff (!rst_n) m_sout_tvalid && !m_sout_tready);
 
   c_buffer_rout_register_held :
-  cover property (@(posedge clk) disable iff (!rst_n) m_rout_tvalid && !m_rout_tready);
+  cover property (@(posedge clk iff rout_held_event) disable iff (!rst_n) m_rout_tvalid && !m_rout_tready);
 
   // Mark the first edge with rst_n high
-  // The power-on values of $past are random, so a reset counts only once the block has run.
+  // The power-on values of the previous-edge registers are random, so a reset counts
+  // only once the block has run.
   logic ran_reg;
 
   initial ran_reg = 1'b0;
@@ -492,81 +567,85 @@ module mh_cover_sva #(
 
   // Reset in each phase of the frame
   c_reset_in_t0 :
-  cover property (@(posedge clk) ran_reg && $fell(rst_n) && $past(frame_strobe));
+  cover property (@(posedge clk iff reset_event) ran_reg && !rst_n && rst_prev_reg && strobe_prev_reg);
 
   c_reset_engine_busy :
-  cover property (@(posedge clk) ran_reg && $fell(rst_n) && $past(engine_busy));
+  cover property (@(posedge clk iff reset_event) ran_reg && !rst_n && rst_prev_reg && engine_busy_prev_reg);
 
   c_reset_record_in_tail :
-  cover property (@(posedge clk) ran_reg && $fell(rst_n) && $past(nlp_busy));
+  cover property (@(posedge clk iff reset_event) ran_reg && !rst_n && rst_prev_reg && nlp_busy_prev_reg);
 
   c_reset_during_slots :
-  cover property (@(posedge clk)
-      ran_reg && $fell(rst_n) && $past(accepted_reg) && $past(since_accept_reg) <= LastSlot);
+  cover property (@(posedge clk iff reset_event) ran_reg && !rst_n && rst_prev_reg &&
+      accepted_prev_reg && since_accept_prev_reg <= LastSlot);
 
   c_reset_after_slots :
-  cover property (@(posedge clk) ran_reg &&
-      $fell(rst_n) && $past(accepted_reg) && !$past(engine_busy) && $past(since_accept_reg) > LastSlot);
+  cover property (@(posedge clk iff reset_event) ran_reg && !rst_n && rst_prev_reg &&
+      accepted_prev_reg && !engine_busy_prev_reg && since_accept_prev_reg > LastSlot);
 
   c_reset_output_stalled :
-  cover property (@(posedge clk) ran_reg && $fell(rst_n) && $past(m_sout_tvalid && !m_sout_tready));
+  cover property (@(posedge clk iff reset_event) ran_reg && !rst_n && rst_prev_reg && sout_held_prev_reg);
 
   // Access in the first cycle after reset
   c_reset_then_rin :
-  cover property (@(posedge clk) $rose(rst_n) && s_rin_tvalid);
+  cover property (@(posedge clk iff reset_event) rst_n && !rst_prev_reg && s_rin_tvalid);
 
   c_reset_then_sin :
-  cover property (@(posedge clk) $rose(rst_n) && s_sin_tvalid);
+  cover property (@(posedge clk iff reset_event) rst_n && !rst_prev_reg && s_sin_tvalid);
 
   c_reset_then_apb :
-  cover property (@(posedge clk) $rose(rst_n) && s_apb_psel && s_apb_penable);
+  cover property (@(posedge clk iff reset_event) rst_n && !rst_prev_reg && s_apb_psel && s_apb_penable);
 
   // Requests that meet
   c_meet_config_write_in_t0 :
-  cover property (@(posedge clk) disable iff (!rst_n) config_write && frame_accept);
+  cover property (@(posedge clk iff frame_accept) disable iff (!rst_n) config_write && frame_accept);
 
   c_meet_w1c_against_frame :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff frame_accept) disable iff (!rst_n)
       status_write && s_apb_pwdata[`MH_IRQ_FRAME] && frame_accept);
 
   c_meet_read_in_t0 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff frame_accept) disable iff (!rst_n)
       apb_read && s_apb_paddr == `MH_REG_FRAME_COUNT && frame_accept);
 
   c_meet_read_after_t0 :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      frame_accept ##1 apb_read && s_apb_paddr == `MH_REG_FRAME_COUNT);
+  cover property (@(posedge clk iff accept_prev_reg) disable iff (!rst_n)
+      accept_prev_reg && apb_read && s_apb_paddr == `MH_REG_FRAME_COUNT);
 
   c_meet_rin_beat_in_t0 :
-  cover property (@(posedge clk) disable iff (!rst_n) rin_beat && frame_accept);
+  cover property (@(posedge clk iff frame_accept) disable iff (!rst_n) rin_beat && frame_accept);
 
   c_meet_sin_beat_in_t0 :
-  cover property (@(posedge clk) disable iff (!rst_n) sin_beat && frame_accept);
+  cover property (@(posedge clk iff frame_accept) disable iff (!rst_n) sin_beat && frame_accept);
 
   c_meet_recip_refit_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) lp_recip_req && !lp_recip_ready);
+  cover property (@(posedge clk iff recip_wait_event) disable iff (!rst_n) lp_recip_req && !lp_recip_ready);
 
   c_meet_refit_against_record :
-  cover property (@(posedge clk) disable iff (!rst_n) refit_busy && rec_taken && rec_channel == refit_channel);
+  cover property (@(posedge clk iff rec_taken) disable iff (!rst_n)
+      refit_busy && rec_taken && rec_channel == refit_channel);
 
   c_meet_restart_against_new_fit :
-  cover property (@(posedge clk) disable iff (!rst_n) (chan_restart & fit_waiting_reg) != 32'd0);
+  cover property (@(posedge clk iff restart_event) disable iff (!rst_n)
+      (chan_restart & fit_waiting_reg) != 32'd0);
 
   c_meet_clear_write_in_t0 :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff frame_accept) disable iff (!rst_n)
       clear_write && frame_accept && (s_apb_pwdata & clear_written_reg) != 32'd0);
 
   c_meet_clear_and_restart :
-  cover property (@(posedge clk) disable iff (!rst_n) (chan_clear & chan_restart) != 32'd0);
+  cover property (@(posedge clk iff restart_event) disable iff (!rst_n) (chan_clear & chan_restart) != 32'd0);
 
   c_meet_protocol_three :
-  cover property (@(posedge clk) disable iff (!rst_n) illegal_rin && illegal_sin && unexpected_valid);
+  cover property (@(posedge clk iff port_event) disable iff (!rst_n)
+      illegal_rin && illegal_sin && unexpected_valid);
 
   c_meet_restart_at_close :
-  cover property (@(posedge clk) disable iff (!rst_n) $rose(refit_busy) && restarted_reg[refit_channel]);
+  cover property (@(posedge clk iff refit_start_event) disable iff (!rst_n)
+      refit_busy && !refit_busy_prev_reg && restarted_reg[refit_channel]);
 
   c_meet_clear_and_diverge :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff job_pending_reg) disable iff (!rst_n)
       clear_answer && clear_pending_reg[job_channel_reg] && diverge_pending_reg[job_channel_reg]);
 
 endmodule

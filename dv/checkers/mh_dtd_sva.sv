@@ -1,5 +1,8 @@
 // Double-talk detector checker
 
+// Keep the checker out of line and branch coverage, which counts the RTL only
+/* verilator coverage_off */
+
 `include "mh_defs.vh"
 
 module mh_dtd_sva #(
@@ -67,8 +70,14 @@ module mh_dtd_sva #(
   reg          [`MH_MODE_W-1:0] taken_mode;
   reg          [  TrainedW-1:0] taken_trained;
 
-  // Highest ERLE reported since the channel's peak last restarted
+  // Highest ERLE reported since the channel's peak last restarted, valid
+  // for the channels whose bit of best_none is clear
   reg          [     ErleW-1:0] best_erle      [Channels];
+  reg          [  Channels-1:0] best_none;
+  wire         [     ErleW-1:0] stat_best;
+  wire         [     ErleW-1:0] taken_best;
+  wire                          best_rise;
+  wire         [  Channels-1:0] best_restart;
   reg          [  Channels-1:0] freeze_prev;
   wire         [  Channels-1:0] freeze_rise;
   wire         [     ErleW-1:0] stat_erle;
@@ -76,21 +85,38 @@ module mh_dtd_sva #(
   wire                          best_trained;
 
   // Adapting records since the channel's last clearing pass, which bound the
-  // tracking samples, and the smallest TRACK among them
+  // tracking samples, and the smallest TRACK among them, valid for the
+  // channels whose bit of track_none is clear
   int unsigned                  adapt_count    [Channels];
   reg          [    TrackW-1:0] least_track    [Channels];
+  reg          [  Channels-1:0] track_none;
+  int unsigned                  record_count;
+  wire         [    TrackW-1:0] record_least;
+  int unsigned                  taken_count;
+  logic        [    TrackW-1:0] taken_least;
   wire         [    TrackW-1:0] record_track;
-  wire                          settled;
+  logic                         settled;
 
   // Adapting records since the channel's last clearing pass, echo-path change
   // or divergence, which bound the samples without an ERLE rise, and the
   // smallest FINE_STEP.TIME among them
   int unsigned                  flat_count     [Channels];
   reg          [ FineTimeW-1:0] least_time     [Channels];
+  reg          [  Channels-1:0] flat_none;
+  int unsigned                  record_flat;
+  wire         [ FineTimeW-1:0] record_least_time;
+  int unsigned                  taken_flat;
+  logic        [ FineTimeW-1:0] taken_least_time;
   wire         [ FineTimeW-1:0] record_time;
   reg          [  Channels-1:0] fine_prev;
   wire         [  Channels-1:0] fine_rise;
-  wire                          flat_enough;
+  logic                         flat_enough;
+
+  // Records taken, and the channels they and the events name
+  wire                          record_clear;
+  wire                          record_adapt;
+  wire         [  Channels-1:0] record_onehot;
+  wire         [  Channels-1:0] taken_onehot;
 
   // Context words written since the channel's last restart
   reg          [     Depth-1:0] written;
@@ -172,94 +198,81 @@ module mh_dtd_sva #(
   assign stat_erle = dtd_stat_erle[ErleW-1:0];
   assign clear_record = !taken_missing && (taken_mode == `MH_MODE_CLEAR);
 
+  // Keep one write per cycle in best_erle and mark the restarted peaks in
+  // best_none, so that no cycle walks the channels
+  assign stat_best = best_none[dtd_stat_channel] ? ErleNone : best_erle[dtd_stat_channel];
+  assign taken_best = best_none[taken_channel] ? ErleNone : best_erle[taken_channel];
+  assign best_rise = dtd_stat_valid && ($signed(stat_erle) > $signed(stat_best));
+  assign best_restart = chan_restart |
+      ((dtd_stat_valid && clear_record) ? (32'd1 << dtd_stat_channel) : 32'd0) |
+      (dtd_clear_valid ? (32'd1 << dtd_clear_channel) : 32'd0);
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (channel = 0; channel < Channels; channel = channel + 1) begin
-        best_erle[channel] <= ErleNone;
-      end
+      best_none <= {Channels{1'b1}};
     end else begin
-      if (dtd_stat_valid && ($signed(stat_erle) > $signed(best_erle[dtd_stat_channel]))) begin
+      if (best_rise) begin
         best_erle[dtd_stat_channel] <= stat_erle;
       end
-      if (dtd_stat_valid && clear_record) begin
-        best_erle[dtd_stat_channel] <= ErleNone;
-      end
-      if (dtd_clear_valid) begin
-        best_erle[dtd_clear_channel] <= ErleNone;
-      end
-      for (channel = 0; channel < Channels; channel = channel + 1) begin
-        if (chan_restart[channel]) begin
-          best_erle[channel] <= ErleNone;
-        end
-      end
+      best_none <= (best_none & ~(best_rise ? (32'd1 << dtd_stat_channel) : 32'd0)) | best_restart;
     end
   end
 
   // Count the adapting records after each clearing pass
   assign record_track = cfg_dtd_ncc[TrackLsb+:TrackW];
 
+  assign record_clear = rec_taken && !rec_missing && (rec_mode == `MH_MODE_CLEAR);
+  assign record_adapt = rec_taken && !rec_missing && (rec_mode == `MH_MODE_ADAPT);
+  assign record_onehot = 32'd1 << rec_channel;
+  assign taken_onehot = 32'd1 << taken_channel;
+  assign record_count = track_none[rec_channel] ? 0 : adapt_count[rec_channel];
+  assign record_least = track_none[rec_channel] ? {TrackW{1'b1}} : least_track[rec_channel];
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (channel = 0; channel < Channels; channel = channel + 1) begin
-        adapt_count[channel] <= 0;
-        least_track[channel] <= {TrackW{1'b1}};
-      end
+      track_none <= {Channels{1'b1}};
     end else begin
-      if (rec_taken && !rec_missing && (rec_mode == `MH_MODE_CLEAR)) begin
-        adapt_count[rec_channel] <= 0;
-        least_track[rec_channel] <= {TrackW{1'b1}};
-      end else if (rec_taken && !rec_missing && (rec_mode == `MH_MODE_ADAPT)) begin
-        adapt_count[rec_channel] <= adapt_count[rec_channel] + 1;
-        if (record_track < least_track[rec_channel]) begin
-          least_track[rec_channel] <= record_track;
-        end
+      if (record_adapt) begin
+        adapt_count[rec_channel] <= record_count + 1;
+        least_track[rec_channel] <= (record_track < record_least) ? record_track : record_least;
       end
-      for (channel = 0; channel < Channels; channel = channel + 1) begin
-        if (chan_restart[channel]) begin
-          adapt_count[channel] <= 0;
-          least_track[channel] <= {TrackW{1'b1}};
-        end
-      end
+      track_none <= (track_none & ~(record_adapt ? record_onehot : 32'd0)) | chan_restart |
+          (record_clear ? record_onehot : 32'd0);
     end
   end
 
-  assign settled = adapt_count[taken_channel] >= (32'd1 << least_track[taken_channel]);
+  always_comb begin
+    taken_count = track_none[taken_channel] ? 0 : adapt_count[taken_channel];
+    taken_least = track_none[taken_channel] ? {TrackW{1'b1}} : least_track[taken_channel];
+    settled = taken_count >= (32'd1 << taken_least);
+  end
 
   // Count the adapting records after each restart of the ERLE level
   // The events of a record pulse after its flags are written, so a count
   // restarted by an event never holds the record that declared it.
   assign record_time = cfg_fine_step[FineTimeLsb+:FineTimeW];
 
+  assign record_flat = flat_none[rec_channel] ? 0 : flat_count[rec_channel];
+  assign record_least_time = flat_none[rec_channel] ? {FineTimeW{1'b1}} : least_time[rec_channel];
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (channel = 0; channel < Channels; channel = channel + 1) begin
-        flat_count[channel] <= 0;
-        least_time[channel] <= {FineTimeW{1'b1}};
-      end
+      flat_none <= {Channels{1'b1}};
     end else begin
-      if (rec_taken && !rec_missing && (rec_mode == `MH_MODE_CLEAR)) begin
-        flat_count[rec_channel] <= 0;
-        least_time[rec_channel] <= {FineTimeW{1'b1}};
-      end else if (rec_taken && !rec_missing && (rec_mode == `MH_MODE_ADAPT)) begin
-        flat_count[rec_channel] <= flat_count[rec_channel] + 1;
-        if (record_time < least_time[rec_channel]) begin
-          least_time[rec_channel] <= record_time;
-        end
+      if (record_adapt) begin
+        flat_count[rec_channel] <= record_flat + 1;
+        least_time[rec_channel] <= (record_time < record_least_time) ? record_time : record_least_time;
       end
-      if (dtd_epc || dtd_diverge) begin
-        flat_count[taken_channel] <= 0;
-        least_time[taken_channel] <= {FineTimeW{1'b1}};
-      end
-      for (channel = 0; channel < Channels; channel = channel + 1) begin
-        if (chan_restart[channel]) begin
-          flat_count[channel] <= 0;
-          least_time[channel] <= {FineTimeW{1'b1}};
-        end
-      end
+      flat_none <= (flat_none & ~(record_adapt ? record_onehot : 32'd0)) | chan_restart |
+          (record_clear ? record_onehot : 32'd0) | ((dtd_epc || dtd_diverge) ? taken_onehot : 32'd0);
     end
   end
 
-  assign flat_enough = flat_count[taken_channel] >= least_time[taken_channel];
+  always_comb begin
+    taken_flat = flat_none[taken_channel] ? 0 : flat_count[taken_channel];
+    taken_least_time = flat_none[taken_channel] ? {FineTimeW{1'b1}} : least_time[taken_channel];
+    flat_enough = taken_flat >= taken_least_time;
+  end
 
   // Find rising freeze flags
   always @(posedge clk) begin
@@ -283,7 +296,7 @@ module mh_dtd_sva #(
 
   assign fine_rise = dtd_fine & ~fine_prev;
   assign best_trained = $signed(
-      {best_erle[taken_channel][ErleW-1], best_erle[taken_channel]}
+      {taken_best[ErleW-1], taken_best}
   ) >= $signed(
       {1'b0, taken_trained, {DbFracW{1'b0}}}
   );
@@ -377,7 +390,7 @@ module mh_dtd_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (freeze_rise != 32'd0) |-> settled);
 
   c_freeze_rise :
-  cover property (@(posedge clk) disable iff (!rst_n) freeze_rise != 32'd0);
+  cover property (@(posedge clk iff (freeze_rise != 32'd0)) disable iff (!rst_n) freeze_rise != 32'd0);
 
   // The fine step starts only on a settled channel whose ERLE has stayed flat
   a_fine_rise_own_channel :
@@ -392,7 +405,7 @@ module mh_dtd_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (fine_rise != 32'd0) |-> flat_enough);
 
   c_fine_rise :
-  cover property (@(posedge clk) disable iff (!rst_n) fine_rise != 32'd0);
+  cover property (@(posedge clk iff (fine_rise != 32'd0)) disable iff (!rst_n) fine_rise != 32'd0);
 
   // Context RAM
   a_read_after_write :

@@ -1,5 +1,8 @@
 // Frame sequencer checker
 
+// Keep the checker out of line and branch coverage, which counts the RTL only
+/* verilator coverage_off */
+
 module mh_frame_sva #(
     parameter int NUM_CHANNELS = 32,
     parameter int SLOT_FIRST   = 64,
@@ -99,6 +102,12 @@ module mh_frame_sva #(
   assign round0 = cfg_enable & ChannelMask;
   assign round1 = round0 & cfg_wideband;
   assign frame_jobs = $countones(round0) + $countones(round1);
+
+  // Conditions of the level cover points, which also gate their sampling
+  wire idle_waits_refit = in_frame_q && nlp_busy && sout_pending_q == 0 &&
+      ready_d_q == ChannelMask && sorted_q && started_q == expected_jobs_q;
+  wire job_waits_ready = !outstanding_q && !parity_q && in_frame_q && sorted_q &&
+      started_q < expected_jobs_q && !job_valid;
 
   // Update the ready bits
   always_comb begin
@@ -245,7 +254,7 @@ module mh_frame_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !$past(nlp_busy) && nlp_busy |-> engine_busy);
 
   c_idle_waits_refit :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff idle_waits_refit) disable iff (!rst_n)
       in_frame_q && nlp_busy && sout_pending_q == 0 && ready_d_q == ChannelMask
           && sorted_q && started_q == expected_jobs_q);
 
@@ -291,16 +300,16 @@ module mh_frame_sva #(
 
   // Interesting cases
   c_reject :
-  cover property (@(posedge clk) disable iff (!rst_n) frame_reject);
+  cover property (@(posedge clk iff frame_reject) disable iff (!rst_n) frame_reject);
 
   c_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) drop_sout_valid && drop_rout_valid);
+  cover property (@(posedge clk iff drop_sout_valid) disable iff (!rst_n) drop_sout_valid && drop_rout_valid);
 
   c_late :
-  cover property (@(posedge clk) disable iff (!rst_n) late_sout);
+  cover property (@(posedge clk iff late_sout) disable iff (!rst_n) late_sout);
 
   c_job_waits_ready :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff job_waits_ready) disable iff (!rst_n)
       !outstanding_q && !parity_q && in_frame_q && sorted_q && started_q < expected_jobs_q
           && !job_valid);
 

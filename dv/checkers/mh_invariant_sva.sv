@@ -1,5 +1,8 @@
 // Block invariant checker
 
+// Keep the checker out of line and branch coverage, which counts the RTL only
+/* verilator coverage_off */
+
 `include "mh_defs.vh"
 
 module mh_invariant_sva #(
@@ -66,8 +69,11 @@ module mh_invariant_sva #(
   localparam integer WideLog = $clog2(MAX_TAPS);
 
   // Channel state rebuilt from the unit buses
+  // A restarted channel's energy is zero while its bit of energy_zero_reg is
+  // set, so that a restart needs no write to energy_reg.
   logic [NUM_CHANNELS-1:0] clear_pending_reg;
   logic [NUM_CHANNELS-1:0] adapt_reg;
+  logic [NUM_CHANNELS-1:0] energy_zero_reg;
   logic [EnergyW-1:0] energy_reg[NUM_CHANNELS];
 
   logic rec_in_range;
@@ -79,6 +85,7 @@ module mh_invariant_sva #(
   logic [EnergyW-1:0] energy_after;
   logic [EnergyW-1:0] record_power;
   logic record_far;
+  logic energy_rising;
 
   logic job_in_range;
   logic job_disabled;
@@ -93,10 +100,11 @@ module mh_invariant_sva #(
     oldest_value = 32'($signed(rec_oldest));
     rin_square = EnergyW'(rin_value * rin_value);
     oldest_square = EnergyW'(oldest_value * oldest_value);
-    energy_before = rec_in_range ? energy_reg[rec_channel] : '0;
+    energy_before = (rec_in_range && !energy_zero_reg[rec_channel]) ? energy_reg[rec_channel] : '0;
     energy_after = energy_before + rin_square - oldest_square;
     record_power = energy_after >> (rec_wideband ? WideLog : WideLog - 1);
     record_far = record_power >= EnergyW'(cfg_far_floor);
+    energy_rising = energy_before + rin_square >= oldest_square;
   end
 
   // Mode that the pass of a starting job must take
@@ -114,30 +122,32 @@ module mh_invariant_sva #(
   end
 
   // Update the channel state
+  logic [NUM_CHANNELS-1:0] restart_hit;
+  logic [NUM_CHANNELS-1:0] take_hit;
+  logic [NUM_CHANNELS-1:0] clear_set;
+  logic [NUM_CHANNELS-1:0] clear_done;
+
+  always_comb begin
+    restart_hit = chan_restart[NUM_CHANNELS-1:0];
+    take_hit = rec_taken ? (NUM_CHANNELS'(1) << rec_channel) & ~restart_hit : '0;
+    clear_set = restart_hit | chan_clear[NUM_CHANNELS-1:0] |
+        (dtd_clear_valid ? NUM_CHANNELS'(1) << dtd_clear_channel : '0);
+    clear_done = (job_valid && job_mode == `MH_MODE_CLEAR) ? NUM_CHANNELS'(1) << job_channel : '0;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clear_pending_reg <= '1;
       adapt_reg <= '0;
-      for (int c = 0; c < NUM_CHANNELS; c++) energy_reg[c] <= '0;
-    end else if (|chan_restart || |chan_clear || dtd_clear_valid || rec_taken || job_valid) begin
-      // Walk the channels only in cycles that can change one
-      for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (chan_restart[c]) begin
-          energy_reg[c] <= '0;
-          adapt_reg[c]  <= 1'b0;
-        end else if (rec_taken && 32'(rec_channel) == c) begin
-          energy_reg[c] <= energy_after;
-          adapt_reg[c]  <= record_far && !rec_missing;
-        end
+      energy_zero_reg <= '1;
+    end else begin
+      if (take_hit != '0) energy_reg[rec_channel] <= energy_after;
+      energy_zero_reg <= (energy_zero_reg & ~take_hit) | restart_hit;
+      adapt_reg <= (adapt_reg & ~(restart_hit | take_hit)) |
+          (record_far && !rec_missing ? take_hit : '0);
 
-        // A request in the cycle of the clearing pass keeps the flag set
-        if (chan_restart[c] || chan_clear[c] ||
-            (dtd_clear_valid && 32'(dtd_clear_channel) == c)) begin
-          clear_pending_reg[c] <= 1'b1;
-        end else if (job_valid && 32'(job_channel) == c && job_mode == `MH_MODE_CLEAR) begin
-          clear_pending_reg[c] <= 1'b0;
-        end
-      end
+      // A request in the cycle of the clearing pass keeps the flag set
+      clear_pending_reg <= (clear_pending_reg & ~clear_done) | clear_set;
     end
   end
 
@@ -255,7 +265,7 @@ module mh_invariant_sva #(
   // The far-end energy is a sum of squares
   a_energy_sign :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_taken |-> rec_in_range && energy_before + rin_square >= oldest_square)
+      rec_taken |-> rec_in_range && energy_rising)
   else
     $error(
         "channel %0d far-end energy %0d falls by %0d",
@@ -387,18 +397,18 @@ module mh_invariant_sva #(
     );
 
   c_full_write :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff rec_taken) disable iff (!rst_n)
       rec_taken && pass_writes && writes_so_far == pass_pairs_reg);
   c_clear_pass :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff rec_taken) disable iff (!rst_n)
       rec_taken && pass_mode_reg == `MH_MODE_CLEAR && writes_so_far == pass_pairs_reg);
   c_far_frozen :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk iff job_valid) disable iff (!rst_n)
       job_valid && !job_disabled && !cfg_freeze[job_channel] && job_frozen);
   c_far_active :
-  cover property (@(posedge clk) disable iff (!rst_n) rec_taken && record_far && !rec_missing);
+  cover property (@(posedge clk iff rec_taken) disable iff (!rst_n) rec_taken && record_far && !rec_missing);
   c_sout_beat :
-  cover property (@(posedge clk) disable iff (!rst_n) sout_start);
+  cover property (@(posedge clk iff sout_start) disable iff (!rst_n) sout_start);
 
 endmodule
 

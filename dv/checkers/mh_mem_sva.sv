@@ -1,5 +1,8 @@
 // Memory bank checks
 
+// Keep the checker out of line and branch coverage, which counts the RTL only
+/* verilator coverage_off */
+
 module mh_mem_sva #(
     parameter int NUM_CHANNELS = 32,
     parameter int MAX_TAPS = 1024,
@@ -132,14 +135,19 @@ module mh_mem_sva #(
   else $error("mem_rd_last without mem_rd_valid");
 
   // Coverage
+  // The previous pass flag follows every edge, as $past would.
+  logic pass_active_prev_reg;
+
+  always_ff @(posedge clk) pass_active_prev_reg <= pass_active_reg;
+
   c_writeback_under_read :
-  cover property (coef_write != 4'd0 && coef_read != 4'd0);
+  cover property (@(posedge clk iff (coef_write != 4'd0)) coef_write != 4'd0 && coef_read != 4'd0);
 
   c_job_after_pass :
-  cover property (job_valid && $past(pass_active_reg));
+  cover property (@(posedge clk iff job_valid) job_valid && pass_active_prev_reg);
 
   c_restart :
-  cover property (chan_restart != 32'd0);
+  cover property (@(posedge clk iff (chan_restart != 32'd0)) chan_restart != 32'd0);
 
 endmodule
 

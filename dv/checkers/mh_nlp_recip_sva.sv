@@ -1,5 +1,8 @@
 // Refit reciprocal port checker
 
+// Keep the checker out of line and branch coverage, which counts the RTL only
+/* verilator coverage_off */
+
 module mh_nlp_recip_sva (
     input wire clk,
     input wire rst_n,

@@ -1,5 +1,8 @@
 // Register file checker
 
+// Keep the checker out of line and branch coverage, which counts the RTL only
+/* verilator coverage_off */
+
 `include "mh_defs.vh"
 
 module mh_regs_sva #(
@@ -291,15 +294,15 @@ module mh_regs_sva #(
     irq_set[`MH_IRQ_TONE_REVERSAL] = frame_accept && frame_reversal;
 
     underrun_set = '0;
-    overrun_set = '0;
-    drop_set = '0;
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      underrun_set[c] = underrun_valid && (underrun_map[2*c] || underrun_map[2*c+1]);
-      overrun_set[c] = (overrun_rin_valid && 32'(overrun_rin_channel) == c) ||
-          (overrun_sin_valid && 32'(overrun_sin_channel) == c);
-      drop_set[c] = (drop_sout_valid && 32'(drop_sout_channel) == c) ||
-          (drop_rout_valid && 32'(drop_rout_channel) == c);
+    if (underrun_valid) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        underrun_set[c] = underrun_map[2*c] || underrun_map[2*c+1];
+      end
     end
+    overrun_set = ChannelMask & ((overrun_rin_valid ? 32'd1 << overrun_rin_channel : '0) |
+        (overrun_sin_valid ? 32'd1 << overrun_sin_channel : '0));
+    drop_set = ChannelMask & ((drop_sout_valid ? 32'd1 << drop_sout_channel : '0) |
+        (drop_rout_valid ? 32'd1 << drop_rout_channel : '0));
     irq_set[`MH_IRQ_UNDERRUN] = |underrun_set;
 
     irq_clear = (write_done && byte_addr == `MH_REG_IRQ_STATUS) ? s_apb_pwdata[`MH_IRQ_W-1:0] : '0;
@@ -367,42 +370,45 @@ module mh_regs_sva #(
   assign read_channel = byte_addr[9:5];
   assign read_offset  = {7'd0, byte_addr[4:0]};
 
+  // Decode only in read cycles, the only ones that a_readback looks at
   always_comb begin
-    readback_known = 1'b1;
+    readback_known = read_done;
     readback_value = '0;
-    if (byte_addr >= `MH_REG_CH_BASE && byte_addr < 12'h800) begin
-      case (read_offset)
-        `MH_REG_CH_ERLE: readback_value = snap_erle[read_channel];
-        `MH_REG_CH_TONE: readback_value = 32'(snap_tone[read_channel]);
+    if (read_done) begin
+      if (byte_addr >= `MH_REG_CH_BASE && byte_addr < 12'h800) begin
+        case (read_offset)
+          `MH_REG_CH_ERLE: readback_value = snap_erle[read_channel];
+          `MH_REG_CH_TONE: readback_value = 32'(snap_tone[read_channel]);
+          default: readback_known = 1'b0;
+        endcase
+      end else if (is_tail(byte_addr)) begin
+        readback_value = ref_tail[byte_addr[7:2]];
+      end else
+      case (byte_addr)
+        `MH_REG_ID: readback_value = `MH_ID_VALUE;
+        `MH_REG_STATUS: readback_value = {30'd0, engine_busy, ref_pending};
+        `MH_REG_IRQ_STATUS: readback_value = 32'(ref_irq_status);
+        `MH_REG_IRQ_ENABLE: readback_value = 32'(irq_enable);
+        `MH_REG_UNDERRUN_FLAGS: readback_value = underrun_flags;
+        `MH_REG_OVERRUN_FLAGS: readback_value = overrun_flags;
+        `MH_REG_DROP_FLAGS: readback_value = drop_flags;
+        `MH_REG_CH_ENABLE: readback_value = ref_enable;
+        `MH_REG_CH_WIDEBAND: readback_value = ref_wideband;
+        `MH_REG_CH_FREEZE: readback_value = ref_freeze;
+        `MH_REG_CH_BYPASS: readback_value = ref_bypass;
+        `MH_REG_CH_NLP_ENABLE: readback_value = ref_nlp_enable;
+        `MH_REG_CH_TONE_ENABLE: readback_value = ref_tone_enable;
+        `MH_REG_EPC_COUNT: readback_value = epc_count;
+        `MH_REG_DIVERGE_COUNT: readback_value = diverge_count;
+        `MH_REG_CH_CLEAR: readback_value = ref_clear;
+        `MH_REG_MU: readback_value = {16'd0, ref_mu};
+        `MH_REG_ALPHA: readback_value = {16'd0, ref_ka};
+        `MH_REG_DELTA: readback_value = ref_delta;
+        `MH_REG_EPS: readback_value = ref_eps;
+        `MH_REG_FAR_FLOOR: readback_value = ref_far_floor;
         default: readback_known = 1'b0;
       endcase
-    end else if (is_tail(byte_addr)) begin
-      readback_value = ref_tail[byte_addr[7:2]];
-    end else
-    case (byte_addr)
-      `MH_REG_ID: readback_value = `MH_ID_VALUE;
-      `MH_REG_STATUS: readback_value = {30'd0, engine_busy, ref_pending};
-      `MH_REG_IRQ_STATUS: readback_value = 32'(ref_irq_status);
-      `MH_REG_IRQ_ENABLE: readback_value = 32'(irq_enable);
-      `MH_REG_UNDERRUN_FLAGS: readback_value = underrun_flags;
-      `MH_REG_OVERRUN_FLAGS: readback_value = overrun_flags;
-      `MH_REG_DROP_FLAGS: readback_value = drop_flags;
-      `MH_REG_CH_ENABLE: readback_value = ref_enable;
-      `MH_REG_CH_WIDEBAND: readback_value = ref_wideband;
-      `MH_REG_CH_FREEZE: readback_value = ref_freeze;
-      `MH_REG_CH_BYPASS: readback_value = ref_bypass;
-      `MH_REG_CH_NLP_ENABLE: readback_value = ref_nlp_enable;
-      `MH_REG_CH_TONE_ENABLE: readback_value = ref_tone_enable;
-      `MH_REG_EPC_COUNT: readback_value = epc_count;
-      `MH_REG_DIVERGE_COUNT: readback_value = diverge_count;
-      `MH_REG_CH_CLEAR: readback_value = ref_clear;
-      `MH_REG_MU: readback_value = {16'd0, ref_mu};
-      `MH_REG_ALPHA: readback_value = {16'd0, ref_ka};
-      `MH_REG_DELTA: readback_value = ref_delta;
-      `MH_REG_EPS: readback_value = ref_eps;
-      `MH_REG_FAR_FLOOR: readback_value = ref_far_floor;
-      default: readback_known = 1'b0;
-    endcase
+    end
   end
 
   // APB master protocol
@@ -447,7 +453,10 @@ module mh_regs_sva #(
   assert property (@(posedge clk) read_done && readback_known |-> s_apb_prdata == readback_value)
   else
     $error(
-        "read of 0x%03h returned 0x%08h, expected 0x%08h", byte_addr, s_apb_prdata, readback_value
+        "read of 0x%03h returned 0x%08h, expected 0x%08h",
+        $sampled(byte_addr),
+        $sampled(s_apb_prdata),
+        $sampled(readback_value)
     );
 
   // Write one to clear against a set
@@ -488,11 +497,12 @@ module mh_regs_sva #(
   )));
 
   c_irq_set_meets_clear :
-  cover property (@(posedge clk) rst_n && |(irq_set & irq_clear));
+  cover property (@(posedge clk iff (irq_clear != '0)) rst_n && |(irq_set & irq_clear));
 
   c_flag_set_meets_clear :
-  cover property (@(posedge clk) rst_n && |((underrun_set & underrun_clear) |
-      (overrun_set & overrun_clear) | (drop_set & drop_clear)));
+  cover property (@(posedge clk iff (|(underrun_clear | overrun_clear | drop_clear)))
+      rst_n && |((underrun_set & underrun_clear) | (overrun_set & overrun_clear) |
+      (drop_set & drop_clear)));
 
   // Shadow copy only at the strobe
   a_active_hold :
@@ -598,13 +608,13 @@ module mh_regs_sva #(
       (dtd_epc || dtd_diverge || tone_answer || tone_reversal) |-> !frame_accept);
 
   c_events_added :
-  cover property (@(posedge clk) rst_n && frame_accept && frame_epc + frame_diverge > 1);
+  cover property (@(posedge clk iff frame_accept) rst_n && frame_accept && frame_epc + frame_diverge > 1);
 
   c_epc_counted :
-  cover property (@(posedge clk) rst_n && dtd_epc);
+  cover property (@(posedge clk iff dtd_epc) rst_n && dtd_epc);
 
   c_tone_reversal :
-  cover property (@(posedge clk) rst_n && tone_reversal);
+  cover property (@(posedge clk iff tone_reversal) rst_n && tone_reversal);
 
   a_active_reset :
   assert property (@(posedge clk) !rst_n |=>
@@ -631,7 +641,7 @@ module mh_regs_sva #(
   ));
 
   c_shadow_write_in_t0 :
-  cover property (@(posedge clk) rst_n && frame_accept && shadow_write);
+  cover property (@(posedge clk iff frame_accept) rst_n && frame_accept && shadow_write);
 
   // Interrupt output
   a_irq_low_in_reset :

@@ -1,5 +1,8 @@
 // Tone disabler checker
 
+// Keep the checker out of line and branch coverage, which counts the RTL only
+/* verilator coverage_off */
+
 `include "mh_defs.vh"
 
 module mh_tone_sva #(
