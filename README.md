@@ -149,7 +149,10 @@ needs Icarus Verilog.
 is simulated once) with `make formal` and `make mutants` alongside, then
 `make coverage` on the runs that the tests left. `slot_2000` is listed in
 `COV_PLAIN` and runs on its plain binary there, because instrumentation about
-doubles its 904 s of CPU, so it adds no coverage data. Tests listed in `KNOWN_FAIL`
+doubles its 904 s of CPU, so it adds no coverage data. The twelve long runs of
+`COV_USER` run on binaries with cover points alone, because the other runs
+reach every line and branch that they reach (the test plan gives the
+comparison), and the line-coverage binaries are compiled at -O1. Tests listed in `KNOWN_FAIL`
 and cover points listed in `KNOWN_UNHIT` in the Makefile still run and are
 printed, and they stand in the known issues below.
 
