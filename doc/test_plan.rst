@@ -720,11 +720,12 @@ from 300 s to 177 s of CPU, while ``cng_restart`` ran in 88 s on it against
 
 A long run goes into ``COV_USER`` only when every line and branch point that it
 reaches is also reached by a run that keeps its line data. This was checked
-over the coverage files of all 54 runs, each made with line data. Merged in
-full, they gave 788 of 793 lines (99.4%), 913 of 932 branches (98.0%) and all
+over the coverage files of 61 runs, each made with line data, of the test list
+before ``cng_level_low`` was added and ``tone_detect`` took its offset tones.
+Merged in full, they gave 788 of 793 lines (99.4%), 913 of 932 branches (98.0%) and all
 82 cover points. Merged again with the runs of ``COV_USER`` cut down to their
 cover points, they gave the same figures, the same uncovered points and the
-same hit count for every cover point. ``dtd_epc`` and ``nlp_reversal`` are long
+same hit count for each of the 518 cover-point entries of the merged file. ``dtd_epc`` and ``nlp_reversal`` are long
 runs as well but keep their line data. Among the runs that keep it, only
 ``dtd_epc`` reaches the arm of the step choice in ``mh_norm`` that keeps the
 configured step while the boost is set, and only ``nlp_reversal`` reaches a
