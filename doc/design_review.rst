@@ -29,17 +29,20 @@ First review
        The per-channel ready bits reset to nothing outstanding.
      - ``small_wideband`` runs every channel wideband at two channels of
        eight taps for 300 frames and accounts for every Sout beat.
-       ``frame_load_wb`` runs a full frame of 32 wideband channels. The
-       job-credit assertion is bound in every top-level run.
+       ``frame_load_wb`` runs four frames of 32 wideband channels and holds
+       ``FRAME_LOAD`` to the 36,000-cycle target, which bounds any wait for
+       the credit. The job-credit assertion is bound in every top-level run.
    * - R2
      - RAM-held state after reset is garbage, so old coefficients and history
        leak into the first samples of a channel.
      - Serious
      - Reset, enable and mode change restart the channel: history is masked by
        a fill count, energy is zeroed and the coefficients are clear-pending.
-     - Every test starts from random initial state and compares every beat
-       with the model from the first frame on. ``enable_disable`` restarts
-       channels by enable and mode changes in mid-traffic.
+     - Every top-level test starts from random initial state and compares
+       every beat with the model from the first frame on. ``enable_disable``
+       restarts channels by enable and mode changes in mid-traffic. The bound
+       checkers of ``mh_dtd``, ``mh_tone`` and ``mh_nlp`` assert that no
+       context word is read before it is written.
    * - R3
      - Subframe 1 beats that arrive before the strobe which makes a channel
        wideband are discarded as unexpected, so the first wideband frame
@@ -48,9 +51,12 @@ First review
      - Every beat is stored with a written bit and entries are sorted at the
        swap by the configuration that becomes active there.
      - ``mode_switch_all`` sends subframe 1 beats in the frame before every
-       channel turns wideband and reads no missing sample or unexpected
-       entry after the switch. ``enable_disable`` does the same for one
-       channel enabled as wideband in mid-frame.
+       channel turns wideband, writes the switch in the last cycle before the
+       strobe and reads no missing sample or unexpected entry after it. A
+       write in T0 instead counts exactly one protocol error.
+       ``enable_disable`` does the same for a late enable written in the last
+       cycle before the strobe and for a channel enabled as wideband in
+       mid-frame.
    * - R4
      - A disabled or narrowbanded channel replays stale output entries in its
        slots for ever.
@@ -71,8 +77,12 @@ First review
        ``CH_CLEAR`` under ``CH_FREEZE``, ``dtd_diverge`` holds a divergence
        clear under ``CH_FREEZE``, and ``tone_release`` holds a ``CH_CLEAR``
        through a tone disable. ``clear_in_double_talk`` holds a ``CH_CLEAR``
-       taken in confirmed double talk. The tap-write invariant checker runs in
-       every top-level run.
+       taken in confirmed double talk. ``dtd_echo_jump`` jumps the echo path
+       in confirmed double talk and checks that no EPC or divergence is
+       declared on a double-talk sample and that ``CH_L1`` does not move
+       across held passes. The tap-write invariant checker runs in every
+       top-level run, and ``make formal`` proves the invariant with the pass
+       modes driven freely.
    * - R6
      - Background level measured while residual echo is present reads about
        14 dB high, so comfort noise is too loud.
@@ -117,7 +127,9 @@ First review
      - An asynchronous frame sync moves every slot by a cycle.
      - Minor
      - The strobe is synchronous and registered once.
-     - Slot checker in every top-level run
+     - In every top-level run the scoreboard measures each output slot from
+       the cycle of the ``frame_strobe`` pulse at the port, and the slot
+       checker holds every beat to the slot table.
    * - R12
      - Clearing a counter against its snapshot loses or repeats counts.
      - Minor
@@ -163,16 +175,18 @@ Second review
        erases a converged filter.
      - Serious
      - Every tracker holds on a sample with a missing input.
-     - ``dtd_sin_gap`` stops Sin for 300 ms on converged channels and reads
-       no clear, EPC or divergence, and ERLE above 20 dB once Sin returns.
+     - ``dtd_sin_gap`` stops Sin for 300 ms on converged channels, finds no
+       clear, EPC or divergence, and requires ERLE above 20 dB in the second
+       10 ms after Sin returns.
    * - S4
      - A phase reversal in the middle of a Goertzel block cancels that block,
        so no reversal is ever seen.
      - Serious
      - A single weak block inside a tone is bridged by comparing the blocks on
        either side.
-     - ``tone_detect`` puts every reversal in the middle of a block and
-       requires REVERSAL within 30 ms of the first one.
+     - ``tone_detect`` puts the reversals of its 2100 Hz and 2110 Hz tones in
+       the middle of a block and requires REVERSAL within 30 ms of the first
+       one.
    * - S5
      - Clearing a live counter after reading its snapshot loses the events in
        between, or counts them twice.
@@ -206,7 +220,8 @@ top level, and T9 in a later detector test.
      - The excitation is rounded.
      - ``cng_level`` (level on a coloured background), ``cng_check``
        (comfort-noise power within 0.5 dB of ``bg/64`` for every fit with
-       ``g`` of 64 or more)
+       ``g`` of 64 or more whose floating-point prediction error power is at
+       least 1/16 of R[0])
    * - T2
      - Before the first refit of a channel whose far end talks first, the gate
        closes onto a filter with zero gain and Sout is digital silence.
@@ -223,7 +238,8 @@ top level, and T9 in a later detector test.
      - ``nlp_busy`` covers every record from ``rec_taken`` to its last context
        write, and any refit it starts.
      - ``nlp`` checks that ``nlp_busy`` is high from the cycle after
-       ``rec_taken`` and low within 200 cycles of the last record. In
+       ``rec_taken`` and low within 200 cycles of the last record, or within
+       the refit bound when the record closed a block. In
        ``make formal`` a cover reaches a first idle cycle that waited for
        ``nlp_busy``. The slot, write and bank proofs hold with ``nlp_busy``
        driven freely, and the progress proof with runs of ``nlp_busy`` of up
@@ -254,7 +270,8 @@ top level, and T9 in a later detector test.
    * - T7
      - After a clear, the echo estimate is zero, so the correlation test
        confirms every Geigel hit. At an ERL of 6 to 8 dB the echo alone hits,
-       and a 32-tap channel reached 0.6 dB ERLE after 150 ms.
+       so the channel stays frozen, and a top-level run of a 32-tap channel
+       had not converged after 150 ms.
      - Serious
      - A hit is confirmed only once the channel's ERLE has reached TRAINED.
      - ``dtd_double_talk`` has a channel at ERL 6 dB whose echo alone trips
@@ -273,10 +290,10 @@ top level, and T9 in a later detector test.
        alone. A single tracking sample in which the echo estimate cancels
        part of a small noise sample reads 6 dB, and the channel is trained.
        At an ERL of 6 dB the echo then passes the Geigel test against a
-       small echo estimate and keeps the channel in confirmed double talk. In
-       ``dtd_clipped_silent_far`` without its early clear, the narrowband
-       channel (32 taps, 1.5 ms delay) read 0.6 dB ERLE over the 100 ms
-       before the clipping, against 33.4 dB with the fix.
+       small echo estimate and keeps the channel in confirmed double talk.
+       ``dtd_clipped_silent_far`` run without its early clear showed this on
+       its narrowband channel at ERL 6 dB (32 taps, 1.5 ms delay), which had
+       not converged when the clipping began.
      - Serious
      - The ERLE peak counts only from the 2^TRACK-th tracking sample after
        the clearing pass.
@@ -304,10 +321,10 @@ autocorrelation per channel in its own RAM.
      - Each refit fitted one 10 ms block of 80 to 160 samples, and a gap in
        the far end plays the fit of the last block before it. The normalized
        lags of one 80-sample block of white noise scatter with a standard
-       deviation of 0.11 around their true value, so ``cng_level`` measured
-       lag 1 of the comfort noise at -0.242, -0.059 and +0.072 on seeds 1 to
-       3 against a white background, and lag 2 up to 0.187 off on a coloured
-       one, against a limit of 0.1. The arithmetic has no bias.
+       deviation of 0.11 around their true value. On seeds 1 to 3,
+       ``cng_level`` measured lags of the comfort noise more than the limit
+       of 0.1 away from those of the background, on a white background and on
+       a coloured one. The arithmetic has no bias.
      - Serious
      - Every block with enough qualifying samples is normalized and folded
        into a recursive average with the shift 3, and the fit is taken from
@@ -356,9 +373,8 @@ in place. Its fix added the fine step to the detector and ``mh_norm``.
      - At MU = 0.25 the coefficients keep a misadjustment of about
        mu/(2-mu) of the near-end noise power. With the noise 30 dB below
        the far end at ERL 6 dB, the narrowband channel of
-       ``dtd_fresh_delay`` read 29.3 dB in its lowest 10 ms window after
-       1 s (mean 31.7 dB), with no double talk and model and RTL in
-       agreement.
+       ``dtd_fresh_delay`` fell below 30 dB in its lowest 10 ms window after
+       1 s, with no double talk and model and RTL in agreement.
      - Minor
      - Once the tracking ERLE has not risen by more than FINE_RISE for
        FINE_STEP.TIME tracking samples, the step drops to MU_FINE
@@ -366,8 +382,10 @@ in place. Its fix added the fine step to the detector and ``mh_norm``.
        echo-path change. The raised step wins over it.
      - ``dtd_fresh_delay`` reaches 30.6 and 30.4 dB in the lowest window
        after 1 s at that noise level. ``dtd_fine`` reads ``CH_STATE.FINE``
-       exactly through a clear, an echo-path change and a disabled fine
-       step, and ``ipnlms_float`` follows the step of every sample.
+       against the model through a clear, an echo-path change and a
+       ``MU_FINE`` above MU, and checks that the step of every sample follows
+       the flags. ``ipnlms_float`` takes the step of every sample from the
+       dumps of ``erle``.
 
 The fine step was later worked through against the specification for a
 change of FINE_STEP or FINE_RISE at a strobe in the middle of a count, a

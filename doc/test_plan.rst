@@ -68,7 +68,7 @@ Parameter sets
      - 64
      - 32
      - 64
-     - 7,000 (3,500 or 4,000 in the long runs)
+     - 7,000 (1,500, 3,500 or 4,000 in the long runs)
      - Protocol, error and reset tests
    * - small
      - 2
@@ -119,9 +119,9 @@ with 2 channels of 8 taps (``unitsmall``), and the refit bench with 32 channels
 uses no RTL.
 
 The detector and tone tests run at the mid set with two to eight channels
-enabled, so that the strobe period can be cut to 3,500 or 4,000 cycles and a
-second of channel time stays within about two minutes. The tone tests use the
-reset tone settings, with 10 ms blocks, and the mid tail of 4 ms. Each tone
+enabled, so that the strobe period can be cut to 1,500, 3,500 or 4,000 cycles
+and a second of channel time stays within about two minutes. The tone tests use
+the reset tone settings, with 10 ms blocks, and the mid tail of 4 ms. Each tone
 phase ends two blocks after the last decision that its checks judge. A tone
 without reversals therefore lasts 530 ms, past the last block in which a first
 reversal could count (REV_MAX blocks after its first block), and a release is
@@ -500,11 +500,13 @@ Tests
        it agrees with the fit (each coefficient within 0.005 and the prediction
        error power within 0.1 dB when it is at least 1/16 of R[0]). Every
        accepted filter is stable, and the comfort-noise power of the fit is
-       within 0.5 dB of ``bg/64`` when ``g`` is 64 or more
+       within 0.5 dB of ``bg/64`` when ``g`` is 64 or more and the
+       floating-point prediction error power is at least 1/16 of R[0]
    * - ``ipnlms_float``
      - Python
      - The floating-point IPNLMS in NumPy and SciPy on the sample dumps of
-       ``erle``, with the window and bound of that row
+       ``erle``, with the window and bound of that row. A window in which no
+       echo has reached Sin yet has no ERLE and is not compared
    * - ``cng_level``
      - erle
      - Comfort-noise level target at ERL 6 dB with far-end spurts and pauses,
@@ -535,7 +537,8 @@ Tests
        1 the white and 0.9 cases are within -1.11 to +1.30 dB, and six of the
        0.99 cases miss the target: +3.89 and +2.75 dB at -80 dBm0, +2.34 dB at
        -70 dBm0 wideband, -4.21 and -2.81 dB at -60 dBm0 and -3.37 dB at
-       -40 dBm0 wideband
+       -40 dBm0 wideband. The test therefore fails, and it is listed in
+       ``KNOWN_FAIL``
    * - ``nlp_gating``
      - mid
      - The gate closes on far-end speech and opens at its end and on double
@@ -557,11 +560,12 @@ Tests
        noise alone plays on a narrowband and a wideband channel, with
        ``TONE_TIMING`` at REV_MIN 8, REV_MAX 12 and MIN_BLOCKS 8 and a RELEASE
        of 64. ANSWER opens the gate, and the test fails unless the first valid
-       reversal comes while the residual weight is still below one (0.235 and
-       0.626 with seed 1). From ANSWER on the residual weight rises by RELEASE
-       in every sample, from the first disabled pass the canceller weight
-       falls by FADE, and the delivered Sout equals Sin from the sample at
-       which both ramps end and differs from it before
+       reversal comes while the residual weight is still below one, and the
+       log gives that weight for each channel. From ANSWER on the residual
+       weight rises by RELEASE in every sample, from the first disabled pass
+       the canceller weight falls by FADE, and the delivered Sout equals Sin
+       from the sample at which both ramps end and differs from it in at least
+       one sample before
    * - ``cng_refit_timing``
      - mid
      - The first accepted refit of a narrowband and a wideband channel comes
@@ -628,8 +632,9 @@ Mutants
 RTL and runs the test named in its row. These are deliberate faults that
 never enter the product. A mutant is killed when its test fails or the
 testbench's cycle watchdog ends it. A run that only the wall-clock limit
-ends is a survivor. A build error is not a kill, and such a row leaves the
-table, as does a row whose line is gone. A mutant that no test can
+ends counts as a survivor. A build error is not a kill. ``make mutants``
+reports a row that does not build, or whose line is gone, as leaving the
+table, and the row stays in the file as a record. A mutant that no test can
 kill is proved equivalent with eqy instead, from a script in ``dv/mutants``
 named after its row, and is then not simulated. At most two rows are waived,
 each with its reason in ``dv/mutants/waivers.txt``.
@@ -640,7 +645,8 @@ changes only the reset value of a staged input sample that is never used before
 its valid bit is set, and M30 widens a sign extension that its function
 truncates again. M12 is the one waived row. It makes a loop in a reset branch
 count downwards for ever, so the simulator hangs at time zero before any test
-or watchdog can run.
+or watchdog can run. M18 is reported as gone, because its line was rewritten
+with the read path of the register file.
 
 The mutants that share a parameter set also share one build of the unmutated
 RTL, made at the start with every generated C++ file compiled on its own. Each
@@ -689,34 +695,19 @@ counters only, so a test passes or fails the same with and without
      - The plain binary in ``build``
      - None
 
-Both kinds of instrumentation cost CPU. The runs of ``tone_threshold`` below
-were made on a loaded machine, so only the ratios of each pair count.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Binary of ``tone_threshold``
-     - CPU, run one after the other
-     - CPU, run side by side
-   * - Plain
-     - 118 s
-     -
-   * - Cover points alone
-     - 235 s
-     - 296 s
-   * - Lines, branches and cover points
-     -
-     - 468 s
-
-The cover points alone double a plain run, and the line and branch counters
-add more than half again. A long run therefore saves more than a third of its
-CPU with its cover points alone. ``slot_2000`` stays plain, because the cover
-points alone would add to it in the same way, and the plain binaries of ``make
-test`` carry no coverage for the same reason.
+Both kinds of instrumentation cost CPU. On a loaded machine, ``tone_threshold``
+took 118 s of CPU on its plain binary and 235 s on the binary with cover points
+alone, run one after the other, so the cover points alone double a plain run.
+The binary with line and branch counters as well was timed only side by side
+with the cover-point binary, and no figure of it is kept here. The line and
+branch counters add to the cover points, so a long run costs less with its
+cover points alone. ``slot_2000`` stays plain, because the cover points alone
+would double it in the same way, and the plain binaries of ``make test`` carry
+no coverage for the same reason.
 
 The line-coverage binaries are compiled at ``-O1``. This took the mid build
-from 300 s to 177 s of CPU, while ``cng_restart`` ran in 88 s on it against
-89 s on the ``-O2`` binary, side by side.
+from 300 s to 177 s of CPU, and ``cng_restart`` took the same run time on it as
+on the ``-O2`` binary, with the same coverage data.
 
 A long run goes into ``COV_USER`` only when every line and branch point that it
 reaches is also reached by a run that keeps its line data. This was checked
@@ -725,7 +716,7 @@ before ``cng_level_low`` was added and ``tone_detect`` took its offset tones.
 Merged in full, they gave 788 of 793 lines (99.4%), 913 of 932 branches (98.0%) and all
 82 cover points. Merged again with the runs of ``COV_USER`` cut down to their
 cover points, they gave the same figures, the same uncovered points and the
-same hit count for each of the 518 cover-point entries of the merged file. ``dtd_epc`` and ``nlp_reversal`` are long
+same hit count for every cover-point entry of the merged file. ``dtd_epc`` and ``nlp_reversal`` are long
 runs as well but keep their line data. Among the runs that keep it, only
 ``dtd_epc`` reaches the arm of the step choice in ``mh_norm`` that keeps the
 configured step while the boost is set, and only ``nlp_reversal`` reaches a
@@ -989,12 +980,13 @@ instrumented binaries, so every test is simulated once and ``make coverage``
 reads the coverage files that the test run left, as long as the binaries are
 current. ``slot_2000``, at the head of the list, runs on its plain binary and
 starts as soon as that binary is built, in one job of its own beside the other
-builds and tests. The formal solver uses one core and the
-mutants half of the others, because ``slot_2000`` holds one core for most of
-the test step.
+builds and tests. ``make formal`` runs its tasks one at a time on one core,
+and ``make mutants`` runs with ``JOBS`` at half the cores, rounded up, because
+``slot_2000`` holds one core for most of the test step.
 
 A test that fails for a known reason is listed in ``KNOWN_FAIL`` in the
-Makefile and among the known issues. It still runs and its failing
+Makefile and among the known issues. At present the list holds
+``cng_level_low@nlpwide`` alone. Such a test still runs and its failing
 checks are still printed, on a line of known failures above the closing count,
 but it does not count as failed. The summary fails when such a test passes, so
 that the list stays current, and when it did not run.
