@@ -346,7 +346,7 @@ These weaknesses were found and are not fixed.
 - The reflection-coefficient guard of the refit is reached only by the refit's
   own testbench. A block autocorrelation is positive semidefinite, so in the
   block the guard can only trip through rounding.
-- Two cover points read ports of the refit engine inside mh_nlp, so they follow
+- Three cover points read ports of the refit engine inside mh_nlp, so they follow
   a rename there.
 - Mutant M12 is waived because it hangs the simulator at time zero. M18's line
   was rewritten with the register file's read path, so its row stays in the
