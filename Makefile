@@ -21,11 +21,18 @@ UNIT_CHECKERS := dv/checkers/mh_filt_sva.sv dv/checkers/mh_mem_sva.sv
 NLP_RTL := $(addprefix $(RTL_DIR)/,mh_ram_sp.v mh_nlp_path.v mh_nlp_refit_shape.v mh_nlp_refit_gain.v mh_nlp_refit_recip.v mh_nlp_refit_coef.v mh_nlp_refit.v mh_nlp.v)
 NLP_TB := dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv dv/unit/mh_nlp_tb.sv
 NLP_CHECKERS := $(filter-out dv/checkers/mh_nlp_recip_sva.sv,$(sort $(wildcard dv/checkers/mh_nlp*_sva.sv)))
-# Compile the Verilator library at -O3. Its assertion-control query runs for every bound
-# assertion in every cycle, and -O3 takes about 6% off the CPU time of slot_2000.
+# Compile the Verilator library at -O3. It takes about 6% off the CPU time of slot_2000.
 SIM_OPT ?= -O2
 SIM_MODE ?= --binary
-SIM_ARGS ?=
+# Link the -O1 builds with link-time optimization and the library at -O1, so that GCC inlines
+# the assertion-control query. On the instrumented mid build it cut the build from 161 s to
+# 122 s of CPU, and dtd_epc from 169 s to 166 s. At -O2 it added 15 s to the ship and
+# cover-point builds and saved nothing in their runs (slot_2000 5% slower, tone_threshold
+# 1% faster), because the query takes only about 2% of their CPU.
+# The mutant script replaces SIM_ARGS, so that a mutant relinks without it.
+SIM_LTO := -CFLAGS -flto=2 -CFLAGS --param=inline-unit-growth=400 -LDFLAGS -flto=2 -MAKEFLAGS OPT_GLOBAL=$(SIM_OPT) \
+	$(addprefix -CFLAGS ,-fipa-cp -finline-functions -finline-small-functions -fpeel-loops)
+SIM_ARGS ?= $(if $(filter -O1,$(SIM_OPT)),$(SIM_LTO))
 SIM_FLAGS := $(SIM_MODE) --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=-O3 $(SIM_ARGS)
 RUN_FLAGS := +verilator+rand+reset+2
