@@ -6,6 +6,20 @@ table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.txt
 jobs=${JOBS:-$(nproc)}
 opt=${MUTANT_OPT:--O1}
+TIMEFORMAT='%3U %3S'
+
+# Run one step and add its CPU seconds (user plus system) to a record: file label command...
+# The step's own error output stays on this function's error output.
+timed() {
+  local record=$1 label=$2 times status
+  shift 2
+  times=$(mktemp)
+  { time "$@" 2>&4 4>&-; } 4>&2 2> "$times"
+  status=$?
+  awk -v label="$label" '{ printf "%s %.1f\n", label, $1 + $2 }' "$times" >> "$record"
+  rm -f "$times"
+  return $status
+}
 
 # Binary of a test configuration under one build folder
 binary() {
@@ -23,11 +37,46 @@ build() {
   make --no-print-directory -s BUILD="$1" RTL_DIR="$1/rtl" SIM_OPT="$opt" "${@:3}" "$2"
 }
 
+# Build one mutant binary: folder target base
+# With a base binary, verilate alone, then take the base objects of every file that came
+# out the same. The copies keep the base times, so make recompiles only the files that changed.
+build_mutant() {
+  local dir=$1 target=$2 base=$3 folder=${2%/sim} file copy makefile
+  if [ ! -x "$base" ]; then
+    build "$dir" "$target"
+    return
+  fi
+  build "$dir" "$target" SIM_MODE="--main --exe" SIM_ARGS="--output-groups 0" || return
+  for file in "${base%/sim}"/*; do
+    copy=$folder/${file##*/}
+    if [ "$file" = "$base" ]; then
+      continue
+    elif [ ! -e "$copy" ]; then
+      cp -p "$file" "$copy"
+    elif cmp -s "$file" "$copy"; then
+      touch -r "$file" "$copy"
+    fi
+  done
+  makefile=$(ls "$folder"/V*.mk | grep -v _classes.mk)
+  make -C "$folder" -f "${makefile##*/}" -j 2 OPT_FAST="$opt" OPT_GLOBAL=-O3 sim
+}
+
+# Run one mutant binary with bounded memory and wall time: limit binary arguments...
+run_mutant() {
+  local limit=$1
+  shift
+  (
+    ulimit -v 8000000
+    timeout "$limit" "$@"
+  )
+}
+
 # Build one base binary: config
 if [ "${1:-}" = --base ]; then
   target=$(binary "$build/base" "$2")
   echo "mutants: building the base binary of $2" >&2
-  if ! build "$build/base" "$target" SIM_ARGS="--output-groups 0" > "$build/base/$2.log" 2>&1; then
+  if ! timed "$build/base/cpu.txt" "base $2" build "$build/base" "$target" SIM_ARGS="--output-groups 0" \
+    > "$build/base/$2.log" 2>&1; then
     echo "mutants: the base binary of $2 did not build, so its mutants build in full" >&2
   fi
   exit 0
@@ -48,9 +97,10 @@ if [ "${1:-}" = --one ]; then
   proof=dv/mutants/$id.eqy
   if [ -f "$proof" ]; then
     sed -e "s|@GOLD@|$(realpath rtl)|g" -e "s|@GATE@|$(realpath "$dir/rtl")|g" "$proof" > "$dir/$id.eqy"
-    if TMPDIR=/tmp eqy -j 2 -f "$dir/$id.eqy" -d "$dir/eqy" > "$dir/eqy.log" 2>&1 \
+    if TMPDIR=/tmp timed "$dir/cpu.txt" "$id proof" eqy -j 2 -f "$dir/$id.eqy" -d "$dir/eqy" > "$dir/eqy.log" 2>&1 \
       && grep -q "DONE (PASS" "$dir/eqy.log"; then
       echo "$id EQUIVALENT"
+      echo "mutant: $id proved in $(awk '{ print $3 }' "$dir/cpu.txt") s of CPU" >&2
     else
       echo "$id SURVIVED"
     fi
@@ -64,33 +114,15 @@ if [ "${1:-}" = --one ]; then
 
   # Build at -O1, because the compile of a mutant costs far more CPU than its run
   echo "mutant: $id building $target" >&2
-  if [ -x "$base" ]; then
-    # Verilate alone, then take the base objects of every file that came out the same.
-    # The copies keep the base times, so make recompiles only the files that changed.
-    folder=${target%/sim}
-    built=false
-    if build "$dir" "$target" SIM_MODE="--main --exe" SIM_ARGS="--output-groups 0" > "$dir/build.log" 2>&1; then
-      for file in "${base%/sim}"/*; do
-        copy=$folder/${file##*/}
-        if [ "$file" = "$base" ]; then
-          continue
-        elif [ ! -e "$copy" ]; then
-          cp -p "$file" "$copy"
-        elif cmp -s "$file" "$copy"; then
-          touch -r "$file" "$copy"
-        fi
-      done
-      makefile=$(ls "$folder"/V*.mk | grep -v _classes.mk)
-      make -C "$folder" -f "${makefile##*/}" -j 2 OPT_FAST="$opt" OPT_GLOBAL=-O3 sim >> "$dir/build.log" 2>&1 \
-        && built=true
+  # Only a Verilator error on the mutated RTL takes the row out. A compiler or make
+  # failure on the generated C++ is a fault of the run, never a verdict.
+  if ! timed "$dir/cpu.txt" "$id build" build_mutant "$dir" "$target" "$base" > "$dir/build.log" 2>&1 \
+    || [ ! -x "$target" ]; then
+    if grep -q "^%Error" "$dir/build.log"; then
+      echo "$id NOBUILD"
+    else
+      echo "$id BUILDFAIL"
     fi
-  elif build "$dir" "$target" > "$dir/build.log" 2>&1; then
-    built=true
-  else
-    built=false
-  fi
-  if ! $built || [ ! -x "$target" ]; then
-    echo "$id NOBUILD"
     exit 0
   fi
   # Bound memory and time, so a mutant that hangs the simulator cannot take the machine.
@@ -101,17 +133,21 @@ if [ "${1:-}" = --one ]; then
   if grep -q "^$id " "$waivers" 2>/dev/null; then
     limit=${MUTANT_WAIVED_TIMEOUT:-60}
   fi
+  # Stop the top-level testbench at its first error, which is enough to kill a mutant.
+  # The runs of M16 and M21 to M26 took 577 s of CPU up to the default 20 errors and
+  # 259 s up to the first. The unit testbenches ignore the option.
   echo "mutant: $id running $test" >&2
   start=$(date +%s)
-  (
-    ulimit -v 8000000
-    timeout "$limit" "$target" +TEST="$name" +SEED=1 +seed=1 +verilator+seed+1 \
-      +verilator+rand+reset+2 > "$dir/run.log" 2>&1
-  )
+  timed "$dir/cpu.txt" "$id run" run_mutant "$limit" "$target" +TEST="$name" +SEED=1 +seed=1 \
+    +verilator+seed+1 +verilator+rand+reset+2 +MAXERRORS=1 > "$dir/run.log" 2>&1
   status=$?
-  echo "mutant: $id finished in $(($(date +%s) - start)) s with status $status" >&2
+  cpu=$(awk '{ printf "%s%s %s s", sep, $2, $3; sep = ", " }' "$dir/cpu.txt")
+  echo "mutant: $id finished in $(($(date +%s) - start)) s with status $status ($cpu of CPU)" >&2
+  # Statuses 125 to 127 come from timeout or the shell, so the test never ran
   if [ $status -eq 124 ] || [ $status -ge 128 ]; then
     echo "$id HANG"
+  elif [ $status -ge 125 ]; then
+    echo "$id RUNFAIL"
   elif [ $status -ne 0 ] || ! grep -q "^TEST $name PASSED" "$dir/run.log"; then
     echo "$id KILLED"
   else
@@ -157,5 +193,13 @@ while read -r id verdict; do
     *) echo "$id $verdict"; status=1 ;;
   esac
 done < "$build/results.txt"
+
+# Sum the CPU seconds of each kind of step
+cut -d' ' -f1 "$build/results.txt" | sed "s|.*|$build/&/cpu.txt|" | xargs cat "$build/base/cpu.txt" 2>/dev/null \
+  > "$build/cpu.txt"
+awk '{ kind = $1 == "base" ? "base" : $2; cpu[kind] += $3; count[kind]++ }
+  END { printf "mutants: CPU seconds: %d base builds %.0f, %d mutant builds %.0f, %d runs %.0f, %d proofs %.0f\n",
+    count["base"], cpu["base"], count["build"], cpu["build"], count["run"], cpu["run"], count["proof"], cpu["proof"] }' \
+  "$build/cpu.txt"
 echo "mutants: $(grep -c KILLED "$build/results.txt") killed and $(grep -c EQUIVALENT "$build/results.txt") proved equivalent of $rows"
 exit $status

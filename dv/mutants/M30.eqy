@@ -14,6 +14,13 @@ read_verilog -lib -I@GATE@ @GATE@/mh_nlp_refit_shape.v @GATE@/mh_nlp_refit_gain.
 read_verilog -I@GATE@ @GATE@/mh_nlp_refit.v
 prep -top mh_nlp_refit
 
+# Try the SAT induction inside Yosys first, because it runs no solver process
+# per partition. A partition that it leaves unproved falls through to sby.
+# The proof took 26 s of CPU this way and 231 s with sby alone.
+[strategy sat]
+use sat
+depth 2
+
 [strategy sby]
 use sby
 depth 2
