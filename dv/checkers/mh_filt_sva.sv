@@ -51,6 +51,7 @@ module mh_filt_sva #(
 
   logic pass_open_reg;
   logic step_load_reg;
+  logic [FirstPairDelay:1] job_line_reg;
   logic [`MH_MODE_W-1:0] pass_mode_reg;
   logic [`MH_CH_W-1:0] pass_channel_reg;
   logic [CountW-1:0] pass_pairs_reg;
@@ -71,6 +72,7 @@ module mh_filt_sva #(
     if (!rst_n) begin
       pass_open_reg <= 1'b0;
       step_load_reg <= 1'b0;
+      job_line_reg <= '0;
       pass_mode_reg <= `MH_MODE_HOLD_ZERO;
       pass_channel_reg <= '0;
       pass_pairs_reg <= '0;
@@ -86,6 +88,7 @@ module mh_filt_sva #(
       write_valid_line_reg <= {write_valid_line_reg[0], coef_wr_valid};
       write_parity_line_reg <= {write_parity_line_reg[0], coef_wr_pair[0]};
       step_load_reg <= job_valid;
+      job_line_reg <= {job_line_reg[FirstPairDelay-1:1], job_valid};
       if (job_valid) begin
         pass_open_reg <= 1'b1;
         pass_channel_reg <= job_channel;
@@ -154,8 +157,10 @@ module mh_filt_sva #(
   assert property (job_valid |-> !pass_open_reg || rec_taken);
 
   // Pair stream from the memory
+  // Delay the job through a register line rather than a sequence, which Verilator
+  // steps in every cycle. A reset clears the line, as it disables the sequence.
   a_first_pair :
-  assert property (job_valid |-> ##FirstPairDelay mem_rd_valid);
+  assert property (job_line_reg[FirstPairDelay] |-> mem_rd_valid);
 
   a_pairs_contiguous :
   assert property (mem_rd_valid && !mem_rd_last |=> mem_rd_valid);

@@ -123,11 +123,29 @@ module mh_mem_sva #(
   assert property (gap_write_reg |-> int'(fill_next) <= gap_length)
   else $error("channel %0d fill grew past its length", gap_channel_reg);
 
-  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
-    a_fill_max :
-    assert property (int'(fill_reg[channel]) <= MAX_TAPS)
-    else $error("channel %0d fill %0d above MAX_TAPS", channel, fill_reg[channel]);
+  // Find a channel whose fill is above MAX_TAPS
+  // Check every channel in one assertion, because Verilator evaluates each
+  // assertion in every cycle.
+  logic fill_over;
+  int fill_over_channel;
+  int fill_over_value;
+
+  always_comb begin
+    fill_over = 1'b0;
+    fill_over_channel = 0;
+    fill_over_value = 0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (int'(fill_reg[channel]) > MAX_TAPS) begin
+        fill_over = 1'b1;
+        fill_over_channel = channel;
+        fill_over_value = int'(fill_reg[channel]);
+      end
+    end
   end
+
+  a_fill_max :
+  assert property (!fill_over)
+  else $error("channel %0d fill %0d above MAX_TAPS", fill_over_channel, fill_over_value);
 
   // Pass output
   a_last_valid :

@@ -51,6 +51,8 @@ module mh_tone_sva #(
   // Context words written since the channel last became fresh
   reg     [   Depth-1:0] written;
   wire    [Channels-1:0] fresh_request;
+  reg     [Channels-1:0] fresh_prev;
+  wire    [Channels-1:0] fresh_rise;
   wire    [`MH_CH_W-1:0] access_channel;
   integer                word;
 
@@ -96,21 +98,27 @@ module mh_tone_sva #(
   end
 
   // Track written context words
+  // Clear a channel's words in the cycle that it becomes fresh, and drop its writes
+  // while it stays fresh. A channel with its tone enable clear is fresh in every
+  // cycle, so a clear in every fresh cycle would walk the channels each time.
   assign fresh_request  = (chan_restart | ~cfg_tone_enable) & ChannelMask;
+  assign fresh_rise     = fresh_request & ~fresh_prev;
   assign access_channel = ram_addr[ADDR_W-1:WordIndexW];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       written <= {Depth{1'b0}};
+      fresh_prev <= {Channels{1'b0}};
     end else begin
-      if (ram_en && ram_we) begin
+      fresh_prev <= fresh_request;
+      if (ram_en && ram_we && !fresh_request[access_channel]) begin
         written[ram_addr] <= 1'b1;
       end
-      // Clear a channel's words as one slice, because a channel with its tone enable
-      // clear is fresh in every cycle and a loop over every word would run each time
-      for (word = 0; word < NUM_CHANNELS; word = word + 1) begin
-        if (fresh_request[word]) begin
-          written[word*Words+:Words] <= {Words{1'b0}};
+      if (|fresh_rise) begin
+        for (word = 0; word < NUM_CHANNELS; word = word + 1) begin
+          if (fresh_rise[word]) begin
+            written[word*Words+:Words] <= {Words{1'b0}};
+          end
         end
       end
     end
