@@ -242,10 +242,11 @@ size.
 | mh_dtd | shipped | 13,219 | 1 | 2,575 um2 | 40.7% | +313 ps | +59 ps | +423 ps | +7 ps | 13,487 of 13,487 | 0 |
 | mh_norm | shipped | 36,654 | 0 | 4,959 um2 | 40.8% | +77 ps | +56 ps | +428 ps | +25 ps | 37,036 of 37,036 | 0 |
 | mh_nlp | shipped | 29,038 | 3 | 6,018 um2 | 40.5% | +39 ps | +51 ps | +409 ps | +32 ps | 29,421 of 29,421 | 0 |
+| mh_regs | 16 channels | 33,646 | 0 | 4,881 um2 | 41.3% | +184 ps | +63 ps | +367 ps | +39 ps | 33,806 of 33,806 | 0 |
 
 ## Known issues
 
-This is not yet a release: `cng_level_low` fails, units have not passed
+This is not yet a release: `cng_level_low` fails, mh_mem has not passed
 layout, and the items below are open.
 
 - The comfort noise misses its 2 dB target over a strongly coloured near-end
@@ -276,7 +277,7 @@ layout, and the items below are open.
   instrumented mid build takes 177 s of CPU at -O1 against 300 s at -O2, with
   the same run time and coverage data for `cng_restart`.
 - Layout has passed for mh_filt, mh_tone, mh_frame (16 channels), mh_dtd,
-  mh_norm and mh_nlp.
+  mh_norm, mh_nlp and mh_regs (16 channels).
   The first three were timed with port budgets from the ideal clock edge.
   mh_dtd passed on its second attempt, after its first missed hold at BC on
   three macro address pins by up to 5.1 ps, because routing lowered the hold
@@ -297,7 +298,6 @@ layout, and the items below are open.
 - mh_norm passed once its route was run again alone from the global route of
   the earlier run, which the out-of-memory killer had stopped at 12 GB beside
   another router and a CI run. Its detailed router took 11 GB.
-- mh_regs has not been laid out.
 
 ## Limitations
 
