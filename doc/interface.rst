@@ -1148,10 +1148,10 @@ The processor keeps, per channel:
      - Width
      - Meaning
    * - ``ps``
-     - 37-bit unsigned
+     - 43-bit unsigned
      - Short-term power of e
    * - ``bg``
-     - 37-bit unsigned
+     - 43-bit unsigned
      - Background level, in the units of ``ps``
    * - ``seen``
      - 8-bit unsigned
@@ -1165,10 +1165,11 @@ The processor keeps, per channel:
    * - ``R[0..6]``
      - 40-bit signed
      - Autocorrelation sums of the current 10 ms block
-   * - ``S[0..6]``, ``shaped``
-     - 24-bit signed, 1 bit
+   * - ``S[0..6]``, ``B``, ``shaped``
+     - 24-bit signed, 43-bit unsigned, 1 bit
      - Smoothed autocorrelation of the background, with ``S[0]`` in
-       ``[2^22, 2^23)``, and whether it holds a value
+       ``[2^22, 2^23)``, smoothed background level in the units of ``ps``,
+       and whether they hold a value
    * - ``count``
      - 8-bit unsigned
      - Qualifying samples of the current block, saturating at 255
@@ -1176,10 +1177,10 @@ The processor keeps, per channel:
      - 32 bits
      - Noise generator
    * - ``c[1..6]``
-     - 16-bit signed
-     - Past comfort-noise samples
+     - 22-bit signed
+     - Past comfort-noise samples, with 6 fractional bits
    * - ``a[1..6]``, ``g``, ``fit``
-     - 21-bit signed, 19-bit unsigned, 1 bit
+     - 21-bit signed, 24-bit unsigned, 1 bit
      - The fit in effect: predictor in Q5.15, excitation gain, and whether a
        refit has succeeded since the restart
    * - ``v``, ``w``
@@ -1203,10 +1204,10 @@ The processor handles each record in this order::
 
     # background and autocorrelation, skipped for a missing sample
     if not missing:
-        ps    = leak(ps, e*e, 6)
+        ps    = leak(ps, e*e << 6, 6)
         quiet = 0 if far, else min(quiet + 1, 65535)
         fq    = quiet >= L
-        q     = fq and (seen < 128 or ps <= 2*bg)
+        q     = fq and (seen < 128 or ps <= 8*bg)
         if fq and seen < 128:   bg = ps
         elif q:                 bg = bg + ((ps - bg) >>> SMOOTH)
         elif fq:                bg = bg + (bg >> 12) + 1
@@ -1223,10 +1224,11 @@ The processor handles each record in this order::
     repeat 16 times:
         lfsr = (lfsr >> 1) xor (0x80200003 if lfsr[0] = 1, else 0)
     u   = lfsr[15:0] as a signed value
-    x   = (g * u + 2^16) >>> 17
+    x   = (g * u + 2^15) >>> 16
     fb  = sum of a[i] * c[i] for i = 1 .. 6                 exact
-    cn  = sat_16(x - ((fb + 2^14) >>> 15))
-    c[6..2] = c[5..1], c[1] = cn
+    cf  = sat_22(x - ((fb + 2^14) >>> 15))
+    cn  = sat_16((cf + 2^5) >>> 6)
+    c[6..2] = c[5..1], c[1] = cf
 
     # decisions
     on   = en and not off and not dis
@@ -1243,8 +1245,12 @@ The processor handles each record in this order::
 ``ps - bg`` is a signed difference and ``>>>`` floors it, so a background above
 ``ps`` falls by at least one unit per qualifying sample. A FADE, ATTACK or
 RELEASE of zero is taken as 65536, which switches in one sample. The excitation
-is rounded rather than floored, because a mean offset in x would be amplified
-by the DC gain of a low-pass fit. ERL + ERLE is a
+x and the filter state carry 6 fractional bits, and only the output cn is
+rounded to 16 bits. A 16-bit state would add its rounding noise at every
+sample, and the gain of a low-pass fit would raise that noise above a quiet
+background. The excitation and the output are rounded rather than floored,
+because a mean offset in x would be amplified by the DC gain of a low-pass
+fit. ERL + ERLE is a
 17-bit signed sum compared with the signed THRESHOLD. Both mixes are convex, so
 Sout never leaves the 16-bit range.
 
@@ -1274,15 +1280,22 @@ canceller, so Sout crossfades to Sin.
 Background level
 ~~~~~~~~~~~~~~~~
 
-``ps`` settles at 64 times the mean power of e. A sample is far-quiet when the
-far end has been inactive for at least L consecutive samples, so no echo is
-left in e(n). During the first 128 far-quiet samples after a restart ``bg``
-follows ``ps`` directly. After that a far-quiet sample qualifies as background
-when ``ps`` is no more than twice ``bg`` (3 dB above it). Qualifying samples
-move ``bg`` toward ``ps`` with the shift SMOOTH, and a far-quiet sample above
-that bound, which is near-end speech or a rise of the background, raises
-``bg`` by about 1/4096 per sample. The background never moves while the far end
-is active or has been within the last L samples.
+``ps`` settles at 4,096 times the mean power of e, so ``ps`` and ``bg`` carry 6
+fractional bits. These bits keep the floor of the leak and of the step toward
+``ps`` from biasing a background of a few units of power. A sample is
+far-quiet when the far end has been inactive for at least L consecutive
+samples, so no echo is left in e(n). During the first 128 far-quiet samples
+after a restart ``bg`` follows ``ps`` directly. After that a far-quiet sample
+qualifies as background when ``ps`` is no more than eight times ``bg`` (9 dB
+above it). Qualifying samples move ``bg`` toward ``ps`` with the shift SMOOTH,
+and a far-quiet sample above that bound, which is near-end speech or a rise of
+the background, raises ``bg`` by about 1/4096 per sample. The background never
+moves while the far end is active or has been within the last L samples.
+
+The bound is wide because ``ps`` averages only 64 samples. Over a strongly
+low-pass background (a pole at 0.99) it often exceeds twice its mean, and a
+bound at 3 dB would reject about 30% of such samples and hold ``bg`` 2 to
+3.6 dB low.
 
 Refit
 ~~~~~
@@ -1293,19 +1306,27 @@ channel's first record in every frame whose phase is c. That record hands the
 block to the refit and starts the next block, so at most one channel refits per
 frame, and the blocks of a channel are 80 frames long. The refit runs in the
 background. A block with enough qualifying samples is folded into the channel's
-smoothed autocorrelation ``S``, and a new fit is computed from ``S`` and
-installed with the level of ``bg``. A block with too few qualifying samples
-changes nothing. The new fit is used from the channel's first record after the
-next accepted strobe, whatever the time at which the refit finishes.
+smoothed autocorrelation ``S`` and its ``bg`` into the smoothed level ``B``,
+and a new fit is computed from ``S`` and installed with the level of ``B``. A
+block with too few qualifying samples changes nothing. The new fit is used
+from the channel's first record after the next accepted strobe, whatever the
+time at which the refit finishes.
 
 The shape is taken from the average rather than from the block alone, because
 one block of 80 to 160 samples estimates each normalized lag with a standard
 deviation of about 0.1. The average has a time constant of 8 qualifying blocks.
+The level is averaged too, with a time constant of 4 qualifying blocks, because
+``bg`` follows only the last few hundred samples. Over a strongly low-pass
+background its value at the end of one block can be 2 dB or more away from
+the mean power.
 
 The refit of a block with R, count and bg does::
 
-    if count < max(MIN_QUALIFY, 1):   keep the previous fit and S, and stop
+    if count < max(MIN_QUALIFY, 1):   keep the previous fit, S and B, and stop
     flat = 0
+
+    # fold the level into B
+    B = B + ((bg - B) >>> 2) if shaped, else bg
 
     # normalize the block and fold it into S (R[0] = 0 leaves S unchanged)
     if R[0] > 0:
@@ -1333,33 +1354,40 @@ The refit of a block with R, count and bg does::
 
     # excitation gain
     if flat:  a[1..6] = 0, rho = 65536
-    g = isqrt((3 * bg * rho) >> 18)
+    g = isqrt((3 * B * rho) >> 14)
     install a[1..6] and g, fit = 1
 
 ``recip`` is the shared reciprocal of Step scalars, reached through the
 low-priority port, and ``isqrt`` is the integer square root (floor).
 ``r[i] - S[i]`` is a 25-bit signed difference and ``>>> 3`` floors it, so
 every ``S[i]`` stays between its old value and ``r[i]``, and ``S[0]`` stays in
-``[2^22, 2^23)``. ``kq`` is the reflection coefficient in Q1.15, ``rho`` is the
-prediction error power relative to ``r[0]`` in Q0.16, and ``acc`` is below
-2^31 in magnitude. The guard on ``kq`` keeps the all-pole filter stable,
+``[2^22, 2^23)``. In the same way ``bg - B`` is a 44-bit signed difference, and ``B``
+stays between its old value and ``bg``. ``shaped`` in the fold of ``B`` is its
+value before the refit. ``kq`` is the reflection coefficient in Q1.15, ``rho``
+is the prediction error power relative to ``r[0]`` in Q0.16, and ``acc`` is
+below 2^31 in magnitude. The guard on ``kq`` keeps the all-pole filter stable,
 because every reflection coefficient of an accepted fit has a magnitude below
-one. A rejected reflection coefficient gives a flat filter, and the level
-still comes from ``bg``. A block with R[0] = 0 is refit from the unchanged
-``S``, or with a flat filter while ``shaped`` is clear, so a background that
-falls to silence is still followed. A fresh channel has ``g = 0``, a flat
-filter, ``fit`` and ``shaped`` clear, and its gate stays open until its first
-refit, so the residual passes rather than silence. Its first block with enough
-qualifying samples and R[0] > 0 starts the average.
+one. A rejected reflection coefficient gives a flat filter, and the level still
+comes from ``B``. A block with R[0] = 0 is refit from the unchanged ``S``, or
+with a flat filter while ``shaped`` is clear, and its ``bg`` is folded into
+``B`` all the same, so a background that falls to silence is still followed. A
+fresh channel has ``g = 0``, a flat filter, ``fit`` and ``shaped`` clear, and
+its gate stays open until its first refit, so the residual passes rather than
+silence. Its first block with enough qualifying samples and R[0] > 0 starts
+both averages. While ``shaped`` is clear, ``B`` holds no value from an earlier
+block, and the gain comes from the block's own ``bg``.
 
-The refit updates ``S`` and ``shaped`` when it runs, not at the next strobe.
-A restart of the channel discards a refit that is in progress or waiting for
-its strobe, and the channel starts again with ``shaped`` clear.
+The refit updates ``S``, ``B`` and ``shaped`` when it runs, not at the next
+strobe. A restart of the channel discards a refit that is in progress or
+waiting for its strobe, and the channel starts again with ``shaped`` clear.
 
 The level follows from the uniform excitation u, whose variance is 2^30/3.
-The excitation x then has the power ``bg * rho / 64``, and the all-pole filter
-divides it by ``rho``, so the comfort noise has the power ``bg / 64``, which is
-the mean power of e(n) during qualifying samples.
+Counted in output units, the excitation x then has the power
+``B * rho / 2^28``, and the all-pole filter divides it by ``rho / 65536``, so
+the comfort noise has the power ``B / 4096``. That is the mean power of e(n)
+during qualifying samples, averaged over the last few blocks. ``g`` resolves
+the level to better than 0.3 dB at -80 dBm0 over a low-pass background with
+``rho`` near 0.01.
 
 Processor timing
 ~~~~~~~~~~~~~~~~
@@ -2295,9 +2323,10 @@ Refit engine ports
 ~~~~~~~~~~~~~~~~~~
 
 ``mh_nlp`` contains the refit engine ``mh_nlp_refit`` (parameter
-``NUM_CHANNELS``), which has its own testbench. The engine holds ``S`` of
-every channel in its own RAM, and ``mh_nlp`` holds the ``shaped`` flags. Besides
-``clk``, ``rst_n`` and the low-priority reciprocal port, it has:
+``NUM_CHANNELS``), which has its own testbench. The engine holds ``S`` and
+``B`` of every channel in its own RAM, and ``mh_nlp`` holds the ``shaped``
+flags. Besides ``clk``, ``rst_n`` and the low-priority reciprocal port, it
+has:
 
 .. list-table::
    :header-rows: 1
@@ -2320,7 +2349,7 @@ every channel in its own RAM, and ``mh_nlp`` holds the ``shaped`` flags. Besides
      - ``R[0..6]``, 40 bits each, ``R[0]`` in the low bits
    * - ``start_count``, ``start_bg``
      - in
-     - 8, 37
+     - 8, 43
      - ``count`` and ``bg`` of the block
    * - ``start_min_qualify``
      - in
@@ -2348,16 +2377,16 @@ every channel in its own RAM, and ``mh_nlp`` holds the ``shaped`` flags. Besides
      - The refit installs a fit (every outcome except too few samples)
    * - ``done_coef``, ``done_gain``
      - out
-     - 126, 19
+     - 126, 24
      - ``a[1..6]``, 21 bits each, ``a[1]`` in the low bits, and ``g``
    * - ``done_shaped``
      - out
      - 1
      - ``shaped`` of the channel after the refit
 
-The engine reads ``S`` of the channel only when ``start_shaped`` is set, so
-the RAM needs no initial value. With every reciprocal request taken at once,
-``done`` comes 233 cycles after ``start`` for a fit with six orders, and each
+The engine reads ``S`` and ``B`` of the channel only when ``start_shaped`` is
+set, so the RAM needs no initial value. With every reciprocal request taken at
+once, ``done`` comes 233 cycles after ``start`` for a fit with six orders, and each
 cycle in which a request waits for ``lp_recip_ready`` adds one cycle.
 
 RAM wrapper
