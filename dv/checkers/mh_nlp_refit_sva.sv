@@ -19,7 +19,7 @@ module mh_nlp_refit_sva (
     input wire [      `MH_CH_W-1:0] done_channel,
     input wire                      done_ok,
     input wire [             125:0] done_coef,
-    input wire [              18:0] done_gain,
+    input wire [              23:0] done_gain,
     input wire                      done_shaped,
     input wire                      lp_recip_req,
     input wire [`MH_RECIP_IN_W-1:0] lp_recip_in,

@@ -21,6 +21,7 @@ WELL_CONDITIONED_RHO = 1.0 / 16.0
 # average forgets 1/8 of its error per fold, so the fixed average stays within 9 units of the float.
 SMOOTHED_TOLERANCE = 9.0
 LEVEL_MIN_GAIN = 64
+LEVEL_SHIFT = 2
 IMPULSE_LENGTH = 16384
 
 
@@ -54,8 +55,8 @@ def isqrt(value):
     return root
 
 
-def gain(bg, rho):
-    return isqrt((3 * bg * rho) >> 18)
+def gain(level, rho):
+    return isqrt((3 * level * rho) >> 14)
 
 
 def normalize(block):
@@ -73,14 +74,15 @@ def fold(shaped, smoothed, block):
     return 1, [s + ((x - s) >> 3) for s, x in zip(smoothed, r)]
 
 
-def refit(block, count, bg, min_qualify, shaped, smoothed):
+def refit(block, count, bg, min_qualify, shaped, smoothed, level):
     """Fixed-point refit, written again from the specification's pseudo-code."""
     flat = [0] * ORDER
     if count < max(min_qualify, 1):
-        return "skipped", None, 0, 0, 0, shaped, list(smoothed)
+        return "skipped", None, 0, 0, 0, shaped, list(smoothed), level
+    level = level + ((bg - level) >> LEVEL_SHIFT) if shaped else bg
     shaped, smoothed = fold(shaped, smoothed, block)
     if not shaped:
-        return "zero", flat, gain(bg, 65536), 65536, 0, shaped, smoothed
+        return "zero", flat, gain(level, 65536), 65536, 0, shaped, smoothed, level
     r = list(smoothed)
     r[0] += r[0] >> 9
     energy = r[0]
@@ -92,7 +94,7 @@ def refit(block, count, bg, min_qualify, shaped, smoothed):
         rr, kk = recip(energy)
         kq = -((acc * rr + (1 << kk)) >> (kk + 1))
         if kq <= -32768 or kq >= 32768:
-            return "rejected", flat, gain(bg, 65536), 65536, m, shaped, smoothed
+            return "rejected", flat, gain(level, 65536), 65536, m, shaped, smoothed, level
         old = list(a)
         for i in range(1, m):
             a[i] = sat21(old[i] + ((kq * old[m - i] + (1 << 14)) >> 15))
@@ -100,7 +102,7 @@ def refit(block, count, bg, min_qualify, shaped, smoothed):
         f = ((1 << 30) - kq * kq) >> 14
         energy = (energy * f) >> 16
         rho = (rho * f) >> 16
-    return "accepted", a[1:], gain(bg, rho), rho, 0, shaped, smoothed
+    return "accepted", a[1:], gain(level, rho), rho, 0, shaped, smoothed, level
 
 
 def float_fold(average, block):
@@ -128,7 +130,7 @@ def comfort_power(a_fixed, g):
     impulse = np.zeros(IMPULSE_LENGTH)
     impulse[0] = 1.0
     response = lfilter([1.0], denominator, impulse)
-    excitation = (g * g) * (65536.0 ** 2 - 1.0) / 12.0 / 2.0 ** 34
+    excitation = (g * g) * (65536.0 ** 2 - 1.0) / 12.0 / 2.0 ** 44
     return excitation * float(np.sum(response * response))
 
 
@@ -142,7 +144,7 @@ def check_file(path, stats):
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = [int(x) for x in line.split()]
-            if len(fields) != 5 + LAGS + 1 + LAGS + 2 + ORDER + 2 + 1 + LAGS:
+            if len(fields) != 5 + LAGS + 1 + LAGS + 1 + 2 + ORDER + 2 + 1 + LAGS + 1:
                 print(f"{path}:{number}: malformed line")
                 failures += 1
                 continue
@@ -150,22 +152,28 @@ def check_file(path, stats):
             block = fields[5:12]
             shaped_before = fields[12]
             smoothed_before = fields[13:20]
-            outcome = OUTCOMES[fields[20]]
-            step = fields[21]
-            a_model = fields[22:28]
-            g_model, rho_model = fields[28:30]
-            shaped_model = fields[30]
-            smoothed_model = fields[31:38]
+            level_before = fields[20]
+            outcome = OUTCOMES[fields[21]]
+            step = fields[22]
+            a_model = fields[23:29]
+            g_model, rho_model = fields[29:31]
+            shaped_model = fields[31]
+            smoothed_model = fields[32:39]
+            level_model = fields[39]
             where = f"{path}:{number} channel {channel} frame {frame}"
             stats[outcome] += 1
 
-            # The average carries over from the channel's last refit unless a restart cleared it
-            fixed_chain, float_chain = chains.get(channel, (None, None))
+            # The averages carry over from the channel's last refit unless a restart cleared them
+            fixed_chain, float_chain, level_chain = chains.get(channel, (None, None, None))
             if not shaped_before:
-                fixed_chain, float_chain = None, None
+                fixed_chain, float_chain, level_chain = None, None, None
             elif fixed_chain is not None and fixed_chain != smoothed_before:
                 print(f"{where}: average before the refit {smoothed_before}, "
                       f"after the last refit {fixed_chain}")
+                failures += 1
+            elif level_chain is not None and level_chain != level_before:
+                print(f"{where}: level before the refit {level_before}, "
+                      f"after the last refit {level_chain}")
                 failures += 1
             elif fixed_chain is None:
                 print(f"{where}: average marked shaped with no refit before it")
@@ -173,18 +181,18 @@ def check_file(path, stats):
                 float_chain = np.array(smoothed_before, dtype=float)
 
             # Bit-exact agreement with the second implementation
-            result, a_fixed, g_fixed, rho_fixed, fail_step, shaped, smoothed = refit(
-                block, count, bg, min_qualify, shaped_before, smoothed_before)
+            result, a_fixed, g_fixed, rho_fixed, fail_step, shaped, smoothed, level = refit(
+                block, count, bg, min_qualify, shaped_before, smoothed_before, level_before)
             if result != "skipped":
                 float_chain = float_fold(float_chain, block)
-            chains[channel] = (smoothed if shaped else None, float_chain)
+            chains[channel] = (smoothed if shaped else None, float_chain, level if shaped else None)
             if result != outcome or fail_step != step:
                 print(f"{where}: model says {outcome} at step {step}, check says {result} at {fail_step}")
                 failures += 1
                 continue
-            if shaped != shaped_model or smoothed != smoothed_model:
-                print(f"{where}: model average {shaped_model} {smoothed_model}, "
-                      f"check {shaped} {smoothed}")
+            if shaped != shaped_model or smoothed != smoothed_model or level != level_model:
+                print(f"{where}: model average {shaped_model} {smoothed_model} level {level_model}, "
+                      f"check {shaped} {smoothed} level {level}")
                 failures += 1
                 continue
             if result == "skipped":
@@ -226,13 +234,13 @@ def check_file(path, stats):
             else:
                 stats["ill_conditioned"] += 1
 
-            # Comfort-noise level against bg / 64
+            # Comfort-noise level against B / 4096
             if g_fixed >= LEVEL_MIN_GAIN and rho_float >= WELL_CONDITIONED_RHO:
-                level_error = db(comfort_power(a_fixed, g_fixed)) - db(bg / 64.0)
+                level_error = db(comfort_power(a_fixed, g_fixed)) - db(level / 4096.0)
                 stats["levels"] += 1
                 stats["worst_level"] = max(stats["worst_level"], abs(level_error))
                 if abs(level_error) > LEVEL_TOLERANCE_DB:
-                    print(f"{where}: comfort noise {level_error:+.2f} dB from bg / 64")
+                    print(f"{where}: comfort noise {level_error:+.2f} dB from B / 4096")
                     failures += 1
     return failures
 

@@ -7,11 +7,17 @@ package mh_ref_nlp_pkg;
   localparam int Unity = 65536;
   localparam int FreshQuiet = 128;
   localparam longint unsigned LfsrTaps = 64'h8020_0003;
-  localparam longint unsigned PowerMask = (64'd1 << 37) - 1;
+  localparam longint unsigned PowerMask = (64'd1 << 43) - 1;
+  localparam int PowerFraction = 6;
+  localparam int QualifyShift = 3;
+  localparam int LevelShift = 2;
+  localparam int NoiseFraction = 6;
   localparam longint PredictorMax = (64'sd1 <<< 20) - 1;
   localparam longint PredictorMin = -(64'sd1 <<< 20);
   localparam longint NoiseMax = 64'sd32767;
   localparam longint NoiseMin = -64'sd32768;
+  localparam longint StateMax = (64'sd1 <<< 21) - 1;
+  localparam longint StateMin = -(64'sd1 <<< 21);
 
   // Outcome of a refit: too few samples, flat with no shape yet, flat after a rejected step, or
   // fitted
@@ -65,8 +71,10 @@ package mh_ref_nlp_pkg;
     int min_qualify;
     bit shaped_before;
     longint smoothed_before[Order+1];
+    longint unsigned level_before;
     bit shaped;
     longint smoothed[Order+1];
+    longint unsigned level;
     int outcome;
     int failed_step;
     longint r[Order+1];
@@ -116,11 +124,11 @@ package mh_ref_nlp_pkg;
     return value;
   endfunction
 
-  // Excitation gain for the prediction error power rho
+  // Excitation gain for the smoothed level and the prediction error power rho
   function automatic void mh_ref_nlp_gain(ref mh_ref_nlp_refit_t fit,
                                           input longint unsigned rho);
     fit.rho = int'(rho);
-    fit.g = int'(mh_ref_isqrt((3 * (fit.bg & PowerMask) * rho) >> 18));
+    fit.g = int'(mh_ref_isqrt((3 * (fit.level & PowerMask) * rho) >> 14));
   endfunction
 
   // Refit of one closed block from shaped_before and smoothed_before
@@ -148,11 +156,20 @@ package mh_ref_nlp_pkg;
     foreach (fit.r[i]) fit.r[i] = 0;
     fit.shaped = fit.shaped_before;
     foreach (fit.smoothed[i]) fit.smoothed[i] = fit.smoothed_before[i];
+    fit.level = fit.level_before;
 
     // Skip a thin block
     if (fit.count < ((min_qualify > 1) ? min_qualify : 1)) begin
       fit.outcome = FitSkipped;
       return;
+    end
+
+    // Fold the level into its average
+    if (fit.shaped_before) begin
+      fit.level = longint'(fit.level_before) +
+          ((longint'(fit.bg & PowerMask) - longint'(fit.level_before)) >>> LevelShift);
+    end else begin
+      fit.level = fit.bg & PowerMask;
     end
 
     // Normalize the block to 23 bits and fold it into the average
@@ -230,11 +247,12 @@ package mh_ref_nlp_pkg;
     longint block[Order+1];
     int count;
     longint smoothed[Order+1];
+    longint unsigned level;
     bit shaped;
 
     // Comfort noise and the fit in effect
     bit [31:0] lfsr;
-    shortint cn_past[Order+1];
+    int cn_past[Order+1];
     int a[Order];
     int g;
     bit fit;
@@ -317,6 +335,7 @@ package mh_ref_nlp_pkg;
       foreach (block[i]) block[i] = 0;
       count = 0;
       foreach (smoothed[i]) smoothed[i] = 0;
+      level = 0;
       shaped = 1'b0;
       seed = cfg.cng[15:0];
       if (seed == 0) seed = 16'd1;
@@ -340,9 +359,11 @@ package mh_ref_nlp_pkg;
       result.bg = bg;
       result.shaped_before = shaped;
       foreach (smoothed[i]) result.smoothed_before[i] = smoothed[i];
+      result.level_before = level;
       mh_ref_nlp_refit(result, int'(cfg.background[31:16]), reciprocal);
       shaped = result.shaped;
       foreach (smoothed[i]) smoothed[i] = result.smoothed[i];
+      level = result.level;
       refits[result.outcome]++;
       last_refit = result;
       refit_ran = 1'b1;
@@ -376,6 +397,7 @@ package mh_ref_nlp_pkg;
       shortint u;
       longint x;
       longint feedback;
+      longint state;
       longint noise;
       longint residual;
       longint mixed;
@@ -401,10 +423,10 @@ package mh_ref_nlp_pkg;
       fq = 1'b0;
       if (!in.missing) begin
         square = longint'(e * e);
-        ps = ps - (ps >> 6) + square;
+        ps = ps - (ps >> 6) + (square << PowerFraction);
         quiet = in.far ? 0 : ((quiet < 65535) ? quiet + 1 : 65535);
         fq = quiet >= taps;
-        q = fq && (seen < FreshQuiet || ps <= 2 * bg);
+        q = fq && (seen < FreshQuiet || ps <= (bg << QualifyShift));
         if (fq && seen < FreshQuiet) begin
           bg = ps;
         end else if (q) begin
@@ -434,12 +456,14 @@ package mh_ref_nlp_pkg;
         lfsr = (lfsr >> 1) ^ (lfsr[0] ? LfsrTaps[31:0] : 32'd0);
       end
       u = shortint'(lfsr[15:0]);
-      x = (longint'(g) * longint'(u) + (64'sd1 <<< 16)) >>> 17;
+      x = (longint'(g) * longint'(u) + (64'sd1 <<< 15)) >>> 16;
       feedback = 0;
       for (int i = 1; i <= Order; i++) feedback += longint'(a[i-1]) * longint'(cn_past[i]);
-      noise = mh_ref_nlp_clamp(x - ((feedback + (64'sd1 <<< 14)) >>> 15), NoiseMin, NoiseMax);
+      state = mh_ref_nlp_clamp(x - ((feedback + (64'sd1 <<< 14)) >>> 15), StateMin, StateMax);
+      noise = mh_ref_nlp_clamp((state + (64'sd1 <<< (NoiseFraction - 1))) >>> NoiseFraction,
+                               NoiseMin, NoiseMax);
       for (int k = Order; k > 1; k--) cn_past[k] = cn_past[k-1];
-      cn_past[1] = shortint'(noise);
+      cn_past[1] = int'(state);
 
       // Decide the gate and move the weights
       on = cfg.enable && !in.off && !in.disabled;

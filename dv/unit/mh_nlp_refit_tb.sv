@@ -8,8 +8,9 @@ module mh_nlp_refit_tb;
   localparam int Order = 6;
   localparam int AcfW = 40;
   localparam int CoefW = 21;
-  localparam int GainW = 19;
-  localparam int BgW = 37;
+  localparam int GainW = 24;
+  localparam int BgW = 43;
+  localparam int LevelShift = 2;
   localparam int Channels = 32;
   localparam int RecipLatency = 12;
   localparam int FitCycles = 233;
@@ -66,7 +67,7 @@ module mh_nlp_refit_tb;
   logic [`MH_CH_W-1:0] start_channel;
   logic [279:0] start_acf;
   logic [7:0] start_count;
-  logic [36:0] start_bg;
+  logic [BgW-1:0] start_bg;
   logic [15:0] start_min_qualify;
   logic start_shaped;
   wire busy;
@@ -74,7 +75,7 @@ module mh_nlp_refit_tb;
   wire [`MH_CH_W-1:0] done_channel;
   wire done_ok;
   wire [125:0] done_coef;
-  wire [18:0] done_gain;
+  wire [GainW-1:0] done_gain;
   wire done_shaped;
   wire lp_recip_req;
   wire [`MH_RECIP_IN_W-1:0] lp_recip_in;
@@ -149,16 +150,17 @@ module mh_nlp_refit_tb;
   longint done_cycle;
   logic got_ok;
   logic [125:0] got_coef;
-  logic [18:0] got_gain;
+  logic [GainW-1:0] got_gain;
   logic [`MH_CH_W-1:0] got_channel;
   logic got_shaped;
   int takes;
   int waits;
   longint busy_age;
 
-  // Smoothed autocorrelation of every channel, as the engine should hold it
+  // Smoothed autocorrelation and level of every channel, as the engine should hold them
   bit shaped[Channels];
   longint smoothed[Channels][Lags];
+  longint level[Channels];
   bit chain_physical[Channels];
   int chain_length[Channels];
 
@@ -232,7 +234,8 @@ module mh_nlp_refit_tb;
   // Refit pseudo-code, one line of the specification at a time
   function automatic int refit_model(input longint acf[Lags], input int count, input longint bg,
                                      input int min_qualify, inout bit shaped_now,
-                                     inout longint average[Lags], output longint coef[Order],
+                                     inout longint average[Lags], inout longint level_now,
+                                     output longint coef[Order],
                                      output longint gain, output int guard_order, output int lead,
                                      output longint kq_seen[Order+1]);
     longint r[Lags];
@@ -251,6 +254,9 @@ module mh_nlp_refit_tb;
     outcome = OutcomeFit;
     rho = 65536;
     foreach (a[i]) a[i] = 0;
+
+    // Fold the level, with the flag from before the refit
+    level_now = shaped_now ? level_now + ((bg - level_now) >>> LevelShift) : bg;
 
     // Normalize and fold into the average, which R[0] = 0 leaves alone
     if (acf[0] > 0) begin
@@ -302,7 +308,7 @@ module mh_nlp_refit_tb;
       foreach (a[i]) a[i] = 0;
       rho = 65536;
     end
-    radicand = (3 * bg * rho) >> 18;
+    radicand = (3 * level_now * rho) >> 14;
     gain = isqrt_model(radicand);
     for (int i = 1; i <= Order; i++) coef[i-1] = a[i];
     return outcome;
@@ -518,11 +524,13 @@ module mh_nlp_refit_tb;
     int guard_order, lead, outcome;
     bit fresh;
     longint average[Lags];
+    longint level_now;
     fresh = 1'b0;
     foreach (average[i]) average[i] = 0;
+    level_now = 0;
     block.acf[order] = lag_value;
     outcome = refit_model(block.acf, block.count, block.bg, block.min_qualify, fresh, average,
-                          coef, gain, guard_order, lead, kq_seen);
+                          level_now, coef, gain, guard_order, lead, kq_seen);
     reached = (outcome == OutcomeFit) || (outcome == OutcomeGuard && guard_order >= order);
     return kq_seen[order];
   endfunction
@@ -659,7 +667,7 @@ module mh_nlp_refit_tb;
     start_channel <= 5'(draw());
     start_acf <= {draw(), draw(), draw(), draw(), draw()};
     start_count <= 8'(draw());
-    start_bg <= 37'(draw());
+    start_bg <= BgW'(draw());
     start_min_qualify <= 16'(draw());
     start_shaped <= 1'(draw());
   endtask
@@ -670,6 +678,7 @@ module mh_nlp_refit_tb;
     chain_physical[channel] = 1'b1;
     chain_length[channel] = 0;
     foreach (smoothed[channel][i]) smoothed[channel][i] = 0;
+    level[channel] = 0;
   endfunction
 
   task automatic drive_start(Block block);
@@ -693,6 +702,7 @@ module mh_nlp_refit_tb;
     bit shaped_before;
     bit shaped_after;
     longint average[Lags];
+    longint level_after;
     longint latency;
     longint got;
     real float_coef[Order];
@@ -707,6 +717,7 @@ module mh_nlp_refit_tb;
     shaped_before = shaped[block.channel];
     shaped_after = shaped_before;
     average = smoothed[block.channel];
+    level_after = level[block.channel];
     outcome = refit_model(
         block.acf,
         block.count,
@@ -714,6 +725,7 @@ module mh_nlp_refit_tb;
         block.min_qualify,
         shaped_after,
         average,
+        level_after,
         expected_coef,
         expected_gain,
         guard_order,
@@ -752,6 +764,7 @@ module mh_nlp_refit_tb;
     wait (done_count != previous_done);
     shaped[block.channel] = shaped_after;
     smoothed[block.channel] = average;
+    level[block.channel] = level_after;
 
     // Compare with the model
     latency = done_cycle - start_cycle;
@@ -815,7 +828,7 @@ module mh_nlp_refit_tb;
                float_rho
                ));
         end
-        float_gain = $sqrt(3.0 * real'(block.bg) * float_rho * 65536.0 / 262144.0);
+        float_gain = $sqrt(3.0 * real'(level_after) * float_rho * 65536.0 / 16384.0);
         error = magnitude(real'(expected_gain) - float_gain) - 1.0;
         if (error / float_gain > max_gain_error) max_gain_error = error / float_gain;
         if (error > GainTolerance * float_gain) begin
@@ -873,7 +886,7 @@ module mh_nlp_refit_tb;
     $display("averages: %0d started, %0d folds, %0d restarted, %0d reached 16 blocks",
              fresh_starts, folds, restarted_chains, long_chains);
     $display("refits of R[0] = 0 from the average %0d", zero_from_average);
-    $display("normalization: left %0d, none %0d, right %0d; g = 0 %0d, g >= 2^18 %0d", left_shifts,
+    $display("normalization: left %0d, none %0d, right %0d; g = 0 %0d, g >= 2^23 %0d", left_shifts,
              exact_shifts, right_shifts, gain_zero, gain_large);
     $display("float checks %0d, largest excess error power %0.5f, a error %0.5f, g error %0.5f",
              float_checked, max_power_error, max_coef_error, max_gain_error);
@@ -980,8 +993,11 @@ module mh_nlp_refit_tb;
     run_block(acf_block("R[0] = 2^22", values, 20, 20, (64'd1 << BgW) - 1), 0);
     values = '{64'sd4194304, 64'sd2097152, 0, 0, 0, 0, 0};
     run_block(acf_block("zero background", values, 20, 20, 0), 0);
+    // Restart the channel so that its level is the block's own
     values = '{64'sd1073741824, 0, 0, 0, 0, 0, 0};
-    run_block(acf_block("flat spectrum, full background", values, 20, 1, (64'd1 << BgW) - 1), 0);
+    block = acf_block("flat spectrum, full background", values, 20, 1, (64'd1 << BgW) - 1);
+    block.restart = 1'b1;
+    run_block(block, 0);
     run_block(signal_block("white, full background", ShapeWhite, flat, 100.0, 0.0, 40, 0.0), 0);
   endtask
 
@@ -1105,7 +1121,7 @@ module mh_nlp_refit_tb;
     end
     if (left_shifts == 0 || exact_shifts == 0 || right_shifts == 0)
       fail("a normalization direction was never used");
-    if (gain_zero == 0 || gain_large == 0) fail("g never reached zero or 2^18");
+    if (gain_zero == 0 || gain_large == 0) fail("g never reached zero or 2^23");
     if (float_checked < 20)
       fail($sformatf("only %0d fits held against the float predictor", float_checked));
     if (boundary_hits != 4)

@@ -348,7 +348,8 @@ module mh_nlp_tb #(
     if (fit.block[0] <= 0 && fit.shaped_before) refit_average_only++;
   endfunction
 
-  // One line per refit for cng_check: the block, the average before, the fit and the average after
+  // One line per refit for cng_check: the block, the averages before, the fit and the averages
+  // after
   function automatic void write_refit(mh_ref_nlp_refit_t fit);
     string line;
     line = $sformatf("%0d %0d %0d %0d %0d", fit.channel, fit.frame, fit.count, fit.bg,
@@ -356,10 +357,12 @@ module mh_nlp_tb #(
     foreach (fit.block[i]) line = {line, $sformatf(" %0d", fit.block[i])};
     line = {line, $sformatf(" %0d", fit.shaped_before)};
     foreach (fit.smoothed_before[i]) line = {line, $sformatf(" %0d", fit.smoothed_before[i])};
+    line = {line, $sformatf(" %0d", fit.level_before)};
     line = {line, $sformatf(" %0d %0d", fit.outcome, fit.failed_step)};
     foreach (fit.a[i]) line = {line, $sformatf(" %0d", fit.a[i])};
     line = {line, $sformatf(" %0d %0d %0d", fit.g, fit.rho, fit.shaped)};
     foreach (fit.smoothed[i]) line = {line, $sformatf(" %0d", fit.smoothed[i])};
+    line = {line, $sformatf(" %0d", fit.level)};
     $fdisplay(refit_fd, "%s", line);
   endfunction
 
@@ -1033,10 +1036,10 @@ module mh_nlp_tb #(
       back_count[channel]++;
     end
 
-    // Note the bg of every installed fit before the record can close another block
+    // Note the level of every installed fit before the record can close another block
     if (model[channel].installs != fit_installs[channel]) begin
       fit_installs[channel] = model[channel].installs;
-      fit_level[channel] = real'(model[channel].pending_fit.bg) / 64.0;
+      fit_level[channel] = real'(model[channel].pending_fit.level) / 4096.0;
     end
 
     plan.channel = channel;
@@ -1132,7 +1135,7 @@ module mh_nlp_tb #(
       noise = (noise_count[c] > 0) ? noise_power[c] / real'(noise_count[c]) : 0.0;
       fitted = (noise_count[c] > 0) ? fit_power[c] / real'(noise_count[c]) : 0.0;
       difference = power_dbm0(noise) - power_dbm0(background);
-      $display("%s: background %.2f dBm0, bg/64 of the fits played %.2f dBm0, comfort noise %.2f dBm0 over %0d samples, difference %.2f dB",
+      $display("%s: background %.2f dBm0, B/4096 of the fits played %.2f dBm0, comfort noise %.2f dBm0 over %0d samples, difference %.2f dB",
                name, power_dbm0(background), power_dbm0(fitted), power_dbm0(noise),
                noise_count[c], difference);
       $display("%s: refits skipped %0d, flat %0d, rejected %0d, accepted %0d, installed %0d", name,
