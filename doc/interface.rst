@@ -1432,7 +1432,7 @@ to its Sout. Counted from the cycle of ``rec_taken``, with ``f``, ``t_d`` and
      - 12 cycles after ``sout_wr_valid``
 
 The refit bound follows from the design. The refit is requested in cycle 10
-and, with every reciprocal request taken at once, finishes within 233 cycles
+and, with every reciprocal request taken at once, finishes within 238 cycles
 of its request:
 
 .. list-table::
@@ -1440,19 +1440,19 @@ of its request:
 
    * - Refit step
      - Cycles
-   * - Check the block, normalize it and update ``S``
+   * - Check the block, normalize it and update ``S`` and ``B``
      - 19
    * - Levinson-Durbin order 1
      - 29
    * - Levinson-Durbin order m, for m = 2 .. 6
      - 28 + m, 160 in all
-   * - Excitation gain and square root
-     - 25
+   * - Excitation gain and square root, one root bit per cycle
+     - 30
 
 Each order waits 14 cycles for its reciprocal, so the reciprocal latency
 dominates the order. The step computation never holds the reciprocal in two
 consecutive cycles (see Reciprocal ports), so each of the six requests waits at
-most one cycle. A refit therefore finishes no more than 10 + 233 + 6 = 249
+most one cycle. A refit therefore finishes no more than 10 + 238 + 6 = 254
 cycles after the record that closed it.
 
 Every closing record starts a refit, also for a block with too few qualifying
@@ -2386,8 +2386,8 @@ has:
 
 The engine reads ``S`` and ``B`` of the channel only when ``start_shaped`` is
 set, so the RAM needs no initial value. With every reciprocal request taken at
-once, ``done`` comes 233 cycles after ``start`` for a fit with six orders, and each
-cycle in which a request waits for ``lp_recip_ready`` adds one cycle.
+once, ``done`` comes 238 cycles after ``start`` for a fit with six orders, and
+each cycle in which a request waits for ``lp_recip_ready`` adds one cycle.
 
 RAM wrapper
 ~~~~~~~~~~~
