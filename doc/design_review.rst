@@ -321,10 +321,10 @@ autocorrelation per channel in its own RAM.
        which comes 10 cycles after the closing record, so the bound of 1,000
        cycles from the record held only by the measured worst case.
      - Minor
-     - The refit takes at most 233 cycles from its request plus one cycle for
+     - The refit takes at most 238 cycles from its request plus one cycle for
        each of its six reciprocal requests, because the step computation
        holds the reciprocal for single cycles only. The bound from the record
-       is 249 cycles.
+       is 254 cycles.
      - Bound checkers of ``mh_nlp``, ``mh_nlp_refit`` and the reciprocal port
        of ``mh_norm`` in every top-level run
 

@@ -473,19 +473,20 @@ Tests
        within 200, and ``nlp_busy`` high from the cycle after ``rec_taken`` and
        low within 200 cycles of the last record. While the step computation
        holds the reciprocal for two single cycles per record, a refit with no
-       record after it ends within 249 cycles of its closing record, and within
+       record after it ends within 254 cycles of its closing record, and within
        1,000 under random reciprocal stalls. It also writes every refit with
-       the average before and after it for ``cng_check``.
+       the averages ``S`` and ``B`` before and after it for ``cng_check``.
    * - ``refit``
      - unitrefit
      - Every refit of ``mh_nlp_refit`` against the bench's own reading of the
        refit pseudo-code on 32 channels: ``a[1..6]``, ``g``, ``done_ok``,
-       ``done_shaped`` and the number of reciprocal requests. Blocks are white,
+       ``done_shaped`` and the number of reciprocal requests, with the
+       bench's own copy of ``S`` and ``B`` of every channel. Blocks are white,
        coloured, resonant, sinusoidal or constant signals with and without
        qualifying gaps, arbitrary lag sets, lags that put ``kq`` on both sides
        of the guard, and R[0] = 0 on an empty and on a filled average, with
        averages restarted at random, five reciprocal ready policies and resets
-       inside a refit. A six-order fit is done exactly 233 cycles after
+       inside a refit. A six-order fit is done exactly 238 cycles after
        ``start`` plus one cycle for every cycle in which a request waits, and
        no other refit takes longer. Fits on averages of whole signal blocks are
        held to a floating-point Levinson-Durbin (prediction error power within
@@ -493,14 +494,14 @@ Tests
    * - ``cng_check``
      - Python
      - Every refit of the ``nlp`` runs repeated bit-exactly in Python,
-       including the smoothed autocorrelation, which must carry over from the
-       channel's previous refit unless a restart cleared it. A floating-point
-       average of the same blocks, scaled by the same powers of two, stays
-       within 9 units of the fixed one, and a floating-point Levinson-Durbin on
-       it agrees with the fit (each coefficient within 0.005 and the prediction
-       error power within 0.1 dB when it is at least 1/16 of R[0]). Every
-       accepted filter is stable, and the comfort-noise power of the fit is
-       within 0.5 dB of ``bg/64`` when ``g`` is 64 or more
+       including the smoothed autocorrelation and level, which must carry over
+       from the channel's previous refit unless a restart cleared them. A
+       floating-point average of the same blocks, scaled by the same powers of
+       two, stays within 9 units of the fixed one, and a floating-point
+       Levinson-Durbin on it agrees with the fit (each coefficient within 0.005
+       and the prediction error power within 0.1 dB when it is at least 1/16 of
+       R[0]). Every accepted filter is stable, and the comfort-noise power of
+       the fit is within 0.5 dB of ``B/4096`` when ``g`` is 64 or more
    * - ``ipnlms_float``
      - Python
      - The floating-point IPNLMS in NumPy and SciPy on the sample dumps of
@@ -530,7 +531,7 @@ Tests
        pause of 100 ms, with no double talk and ERL plus ERLE at 36 dB while it
        talks. The two powers are taken as in ``cng_level`` over 0.8 s after
        0.2 s and must agree within 2 dB, and every Sout write must equal the
-       processor model. The log also gives ``bg/64`` of the fits heard, which
+       processor model. The log also gives ``B/4096`` of the fits heard, which
        separates the level tracking from the excitation arithmetic. With seed
        1 the white and 0.9 cases are within -1.11 to +1.30 dB, and six of the
        0.99 cases miss the target: +3.89 and +2.75 dB at -80 dBm0, +2.34 dB at
@@ -614,7 +615,7 @@ run, and each unit testbench binds the checkers of its own units:
   and ``mh_nlp``).
 * The handshakes, one-cycle pulses and time limits of every unit interface,
   among them the 120-cycle flag limit of the detectors, the processor's
-  180-cycle Sout limit, the refit bound of 233 cycles plus one for each
+  180-cycle Sout limit, the refit bound of 238 cycles plus one for each
   waiting reciprocal request, and the reciprocal port that is never busy in
   two consecutive cycles.
 * The register file: the read-back of every register, W1C against a set in

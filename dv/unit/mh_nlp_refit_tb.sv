@@ -13,7 +13,7 @@ module mh_nlp_refit_tb;
   localparam int LevelShift = 2;
   localparam int Channels = 32;
   localparam int RecipLatency = 12;
-  localparam int FitCycles = 233;
+  localparam int FitCycles = 238;
   localparam int DoneLimit = 1000;
   localparam int HangLimit = 4000;
   localparam int MaxErrors = 20;

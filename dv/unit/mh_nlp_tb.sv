@@ -14,7 +14,7 @@ module mh_nlp_tb #(
   localparam longint SoutBudget = 180;
   localparam longint RecordBudget = 200;
   localparam longint RefitBudget = 1000;
-  localparam longint RefitBound = 249;
+  localparam longint RefitBound = 254;
   localparam longint StepGap = 16;
   localparam longint FarBudget = 16;
   localparam longint ResultBudget = 120;
