@@ -37,10 +37,12 @@
 `define MH_NLP_ORDER 6
 `define MH_NLP_ACF_W 40
 `define MH_NLP_COUNT_W 8
-`define MH_NLP_POWER_W 37
+`define MH_NLP_POWER_W 43
 `define MH_NLP_LFSR_W 32
 `define MH_NLP_COEF_W 21
-`define MH_NLP_GAIN_W 19
+`define MH_NLP_NOISE_W 22
+`define MH_NLP_NOISE_FRAC_W 6
+`define MH_NLP_GAIN_W 24
 `define MH_NLP_WEIGHT_W 17
 `define MH_NLP_WORD_W 64
 `define MH_NLP_WORD_IDX_W 4

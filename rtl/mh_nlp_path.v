@@ -56,20 +56,33 @@ module mh_nlp_path #(
   localparam integer QuietW = 16;
   localparam integer LfsrW = `MH_NLP_LFSR_W;
   localparam integer CoefW = `MH_NLP_COEF_W;
+  localparam integer NoiseW = `MH_NLP_NOISE_W;
+  localparam integer NoiseFracW = `MH_NLP_NOISE_FRAC_W;
+  localparam integer NoiseHighW = NoiseW - NoiseFracW;
   localparam integer GainW = `MH_NLP_GAIN_W;
   localparam integer WeightW = `MH_NLP_WEIGHT_W;
   localparam integer WordW = `MH_NLP_WORD_W;
   localparam integer StepW = `MH_NLP_STEP_W;
   localparam integer WordIdxW = `MH_NLP_WORD_IDX_W;
   localparam integer LagW = 3;
-  localparam integer OpAW = 21;
-  localparam integer OpBW = 17;
+  localparam integer OpAW = GainW + 1;
+  localparam integer OpBW = SampleW + 1;
+  localparam integer OpLowW = NoiseFracW + 1;
   localparam integer ProdW = OpAW + OpBW;
+  localparam integer ProdLowW = CoefW + OpLowW;
+  localparam integer SquareW = 2 * SampleW - 1;
+  localparam integer PowerShift = 6;
   localparam integer DiffW = PowerW + 1;
-  localparam integer ExcW = 18;
+  localparam integer QualifyShift = 3;
+  localparam integer ExcShift = 16;
+  localparam integer ExcW = 24;
   localparam integer FeedW = 40;
-  localparam integer FeedRoundW = FeedW - 15;
+  localparam integer FeedLowW = 30;
+  localparam integer FeedSumW = FeedW + NoiseFracW;
+  localparam integer FeedShift = 15;
+  localparam integer FeedRoundW = FeedSumW - FeedShift;
   localparam integer NoiseSumW = FeedRoundW + 1;
+  localparam integer RoundSumW = NoiseW + 1;
   localparam integer MixW = 32;
   localparam integer ThresholdW = 17;
 
@@ -81,17 +94,21 @@ module mh_nlp_path #(
   localparam [WeightW-1:0] WeightOne = 17'h10000;
   localparam [LfsrW-1:0] LfsrTaps = 32'h8020_0003;
   localparam integer LfsrSteps = 16;
-  localparam [FeedW-1:0] FeedHalf = 40'd16384;
-  localparam [ProdW-1:0] ExcitationHalf = 38'd65536;
+  localparam [FeedLowW-1:0] FeedHalf = 30'd16384;
+  localparam [ProdW-1:0] ExcitationHalf = 42'd32768;
+  localparam [RoundSumW-1:0] NoiseHalf = 23'd32;
   localparam [15:0] MixHalf = 16'h8000;
-  localparam signed [NoiseSumW-1:0] SampleMax = 32767;
-  localparam signed [NoiseSumW-1:0] SampleMin = -32768;
+  localparam signed [NoiseSumW-1:0] NoiseMax = 32'sd2097151;
+  localparam signed [NoiseSumW-1:0] NoiseMin = -32'sd2097152;
+  localparam signed [RoundSumW-NoiseFracW-1:0] SampleMax = 17'sd32767;
+  localparam signed [RoundSumW-NoiseFracW-1:0] SampleMin = -17'sd32768;
 
   // Context words and their fields
   localparam integer CountLsb = AcfW;
   localparam integer SeenLsb = CountLsb + CountW;
   localparam integer HqLsb = SeenLsb + SeenW;
   localparam integer HistoryLsb = AcfW;
+  localparam integer NoiseFracLsb = HistoryLsb + SampleW;
   localparam integer WeightVLsb = PowerW;
   localparam integer QuietLsb = PowerW;
   localparam integer WeightWLsb = LfsrW;
@@ -152,13 +169,13 @@ module mh_nlp_path #(
   reg [QuietW-1:0] quiet_reg;
   reg [LfsrW-1:0] lfsr_reg;
   reg [WeightW-1:0] w_reg;
-  reg signed [SampleW-1:0] noise_reg[1:Order];
+  reg signed [NoiseW-1:0] noise_reg[1:Order];
   reg signed [CoefW-1:0] coef_reg[1:Order];
   reg [GainW-1:0] gain_reg;
 
   // Working values
   reg [PowerW-1:0] ps_leak_reg;
-  reg [PowerW-1:0] esq_reg;
+  reg [SquareW-1:0] esq_reg;
   reg fq_reg;
   reg q_reg;
   reg signed [DiffW-1:0] diff_reg;
@@ -169,7 +186,9 @@ module mh_nlp_path #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg signed [ExcW-1:0] excitation_reg;
   reg signed [FeedW-1:0] feed_reg;
+  reg signed [FeedLowW-1:0] feed_low_reg;
   reg signed [FeedRoundW-1:0] feed_round_reg;
+  reg signed [NoiseW-1:0] cf_reg;
   reg signed [SampleW-1:0] cn_reg;
   reg signed [OpBW-1:0] ed_reg;
   reg loss_ok_reg;
@@ -182,9 +201,12 @@ module mh_nlp_path #(
   // Shared multiplier
   reg signed [OpAW-1:0] op_a_next;
   reg signed [OpBW-1:0] op_b_next;
+  reg signed [OpLowW-1:0] op_low_next;
   reg signed [OpAW-1:0] op_a_reg;
   reg signed [OpBW-1:0] op_b_reg;
+  reg signed [OpLowW-1:0] op_low_reg;
   reg signed [ProdW-1:0] prod_reg;
+  reg signed [ProdLowW-1:0] prod_low_reg;
 
   wire signed [SampleW-1:0] e_value = rec_e;
   wire signed [SampleW-1:0] d_value = rec_d;
@@ -210,8 +232,13 @@ module mh_nlp_path #(
   // Drop the rounding remainders. Both mixes are convex, so the bits above
   // the sample only repeat its sign.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [FeedW-1:0] feed_rounded = feed_reg + FeedHalf;
+  wire signed [FeedSumW-1:0] feed_summed = $signed(
+      {feed_reg, {NoiseFracW{1'b0}}}
+  ) + $signed(
+      {{(FeedSumW - FeedLowW) {feed_low_reg[FeedLowW-1]}}, feed_low_reg}
+  );
   wire signed [ProdW-1:0] excitation_rounded = prod_reg + ExcitationHalf;
+  wire signed [RoundSumW-1:0] noise_rounded = $signed({cf_reg[NoiseW-1], cf_reg}) + NoiseHalf;
   wire signed [ProdW-1:0] res_sum = prod_reg + $signed(
       {{(ProdW - MixW) {d_value[SampleW-1]}}, d_value, MixHalf}
   );
@@ -264,12 +291,12 @@ module mh_nlp_path #(
         end
         WordNoiseLow: begin
           for (k = 1; k <= NoiseLowTaps; k = k + 1) begin
-            noise_reg[k] <= load_data[SampleW*(k-1)+:SampleW];
+            noise_reg[k][NoiseW-1:NoiseFracW] <= load_data[NoiseHighW*(k-1)+:NoiseHighW];
           end
         end
         WordNoiseHigh: begin
           for (k = NoiseLowTaps + 1; k <= Order; k = k + 1) begin
-            noise_reg[k] <= load_data[SampleW*(k-NoiseLowTaps-1)+:SampleW];
+            noise_reg[k][NoiseW-1:NoiseFracW] <= load_data[NoiseHighW*(k-NoiseLowTaps-1)+:NoiseHighW];
           end
         end
         WordCoefLow: begin
@@ -288,7 +315,8 @@ module mh_nlp_path #(
         default: begin
           if (load_word <= WordAcfLast) begin
             acf_reg[load_word[LagW-1:0]] <= load_data[AcfW-1:0];
-            he_reg[load_word[LagW-1:0]]  <= load_data[HistoryLsb+:SampleW];
+            he_reg[load_word[LagW-1:0]] <= load_data[HistoryLsb+:SampleW];
+            noise_reg[load_word[LagW-1:0]][NoiseFracW-1:0] <= load_data[NoiseFracLsb+:NoiseFracW];
           end
         end
       endcase
@@ -305,10 +333,10 @@ module mh_nlp_path #(
 
     // Update the autocorrelations
     if (calc_valid && (step >= CalcAcfFirst) && (step <= CalcAcfLast) && q_reg && hq_reg[acf_lag]) begin
-      acf_reg[acf_lag] <= acf_reg[acf_lag] + {{(AcfW - ProdW) {prod_reg[ProdW-1]}}, prod_reg};
+      acf_reg[acf_lag] <= acf_reg[acf_lag] + prod_reg[AcfW-1:0];
     end
     if (calc_valid && (step == CalcCount) && q_reg) begin
-      acf_reg[0] <= acf_reg[0] + $signed({{(AcfW - PowerW) {1'b0}}, esq_reg});
+      acf_reg[0] <= acf_reg[0] + $signed({{(AcfW - SquareW) {1'b0}}, esq_reg});
       count_reg  <= (count_reg == CountMax) ? CountMax : count_reg + 1'b1;
     end
 
@@ -324,7 +352,7 @@ module mh_nlp_path #(
       end
     end
     if (calc_valid && (step == CalcPower) && !rec_missing) begin
-      ps_reg <= ps_leak_reg + prod_reg[PowerW-1:0];
+      ps_reg <= ps_leak_reg + {prod_reg[PowerW-PowerShift-1:0], {PowerShift{1'b0}}};
     end
     if (calc_valid && (step == CalcBackground)) begin
       if (fq_reg && !seen_reg[SeenW-1]) begin
@@ -362,17 +390,19 @@ module mh_nlp_path #(
         noise_reg[k] <= noise_reg[k-1];
       end
       he_reg[1]    <= e_value;
-      noise_reg[1] <= cn_reg;
+      noise_reg[1] <= cf_reg;
       hq_reg       <= {hq_reg[Order-1:1], q_reg};
     end
   end
 
   // Select the multiplier operands
   // Operands chosen in step i reach prod_reg at the end of step i+1, so the
-  // product is used in step i+2.
+  // product is used in step i+2. A feedback product is split at the fraction
+  // of the filter state, and the low multiplier takes the fraction bits.
   always @(*) begin
-    op_a_next = {{(OpAW - SampleW) {e_value[SampleW-1]}}, e_value};
-    op_b_next = {{(OpBW - SampleW) {e_value[SampleW-1]}}, e_value};
+    op_a_next   = {{(OpAW - SampleW) {e_value[SampleW-1]}}, e_value};
+    op_b_next   = {{(OpBW - SampleW) {e_value[SampleW-1]}}, e_value};
+    op_low_next = {OpLowW{1'b0}};
     if (calc_valid || mix_valid) begin
       if (mix_valid && (step == MixOpResidual)) begin
         op_a_next = $signed({{(OpAW - WeightW) {1'b0}}, v_reg});
@@ -384,8 +414,9 @@ module mh_nlp_path #(
         op_a_next = $signed({{(OpAW - GainW) {1'b0}}, gain_reg});
         op_b_next = {lfsr_reg[SampleW-1], lfsr_reg[SampleW-1:0]};
       end else if (calc_valid && (step >= OpCoefFirst) && (step <= OpCoefLast)) begin
-        op_a_next = coef_reg[coef_lag];
-        op_b_next = {noise_reg[coef_lag][SampleW-1], noise_reg[coef_lag]};
+        op_a_next   = {{(OpAW - CoefW) {coef_reg[coef_lag][CoefW-1]}}, coef_reg[coef_lag]};
+        op_b_next   = {noise_reg[coef_lag][NoiseW-1], noise_reg[coef_lag][NoiseW-1:NoiseFracW]};
+        op_low_next = {1'b0, noise_reg[coef_lag][NoiseFracW-1:0]};
       end else if (calc_valid && (step >= OpHistoryFirst) && (step <= OpHistoryLast)) begin
         op_b_next = {he_reg[history_lag][SampleW-1], he_reg[history_lag]};
       end
@@ -393,9 +424,11 @@ module mh_nlp_path #(
   end
 
   always @(posedge clk) begin
-    op_a_reg <= op_a_next;
-    op_b_reg <= op_b_next;
-    prod_reg <= op_a_reg * op_b_reg;
+    op_a_reg     <= op_a_next;
+    op_b_reg     <= op_b_next;
+    op_low_reg   <= op_low_next;
+    prod_reg     <= op_a_reg * op_b_reg;
+    prod_low_reg <= $signed(op_a_reg[CoefW-1:0]) * op_low_reg;
   end
 
   // Background level and comfort noise
@@ -410,36 +443,57 @@ module mh_nlp_path #(
           fq_reg <= !rec_missing && (quiet_reg >= taps);
         end
         CalcPower: begin
-          esq_reg <= prod_reg[PowerW-1:0];
+          esq_reg <= prod_reg[SquareW-1:0];
         end
         CalcQualify: begin
-          q_reg <= fq_reg && (!seen_reg[SeenW-1] || ({1'b0, ps_reg} <= {bg_reg, 1'b0}));
+          q_reg <= fq_reg && (!seen_reg[SeenW-1] ||
+              ({{QualifyShift{1'b0}}, ps_reg} <= {bg_reg, {QualifyShift{1'b0}}}));
           diff_reg <= $signed({1'b0, ps_reg}) - $signed({1'b0, bg_reg});
-          excitation_reg <= excitation_rounded[ExcW+16:17];
+          excitation_reg <= excitation_rounded[ExcW+ExcShift-1:ExcShift];
         end
         CalcFeedFirst: begin
           shifted_reg <= diff_reg >>> cfg_smooth;
-          feed_reg <= {{(FeedW - ProdW) {prod_reg[ProdW-1]}}, prod_reg};
+          feed_reg <= prod_reg[FeedW-1:0];
+          feed_low_reg <= {{(FeedLowW - ProdLowW) {prod_low_reg[ProdLowW-1]}}, prod_low_reg} +
+              FeedHalf;
         end
         CalcRound: begin
-          feed_round_reg <= feed_rounded[FeedW-1:FeedW-FeedRoundW];
+          feed_round_reg <= feed_summed[FeedSumW-1:FeedShift];
         end
         CalcNoise: begin
-          cn_reg <= saturate_sample({{(NoiseSumW - ExcW) {excitation_reg[ExcW-1]}}, excitation_reg} -
+          cf_reg <= saturate_noise({{(NoiseSumW - ExcW) {excitation_reg[ExcW-1]}}, excitation_reg} -
               {feed_round_reg[FeedRoundW-1], feed_round_reg});
+        end
+        CalcCount: begin
+          cn_reg <= saturate_sample(noise_rounded[RoundSumW-1:NoiseFracW]);
         end
         default: begin
           if ((step > CalcFeedFirst) && (step <= CalcFeedLast)) begin
-            feed_reg <= feed_reg + {{(FeedW - ProdW) {prod_reg[ProdW-1]}}, prod_reg};
+            feed_reg <= feed_reg + prod_reg[FeedW-1:0];
+            feed_low_reg <= feed_low_reg + {{(FeedLowW - ProdLowW) {prod_low_reg[ProdLowW-1]}}, prod_low_reg};
           end
         end
       endcase
     end
   end
 
-  // Clamp the comfort-noise sum to a sample
-  function [SampleW-1:0] saturate_sample;
+  // Clamp the comfort-noise sum to the filter state
+  function [NoiseW-1:0] saturate_noise;
     input signed [NoiseSumW-1:0] value;
+    begin
+      if (value > NoiseMax) begin
+        saturate_noise = NoiseMax[NoiseW-1:0];
+      end else if (value < NoiseMin) begin
+        saturate_noise = NoiseMin[NoiseW-1:0];
+      end else begin
+        saturate_noise = value[NoiseW-1:0];
+      end
+    end
+  endfunction
+
+  // Clamp the rounded comfort noise to a sample
+  function [SampleW-1:0] saturate_sample;
+    input signed [RoundSumW-NoiseFracW-1:0] value;
     begin
       if (value > SampleMax) begin
         saturate_sample = SampleMax[SampleW-1:0];
@@ -502,18 +556,20 @@ module mh_nlp_path #(
       end
       WordNoiseLow: begin
         for (lane = 1; lane <= NoiseLowTaps; lane = lane + 1) begin
-          write_data[SampleW*(lane-1)+:SampleW] = noise_reg[lane];
+          write_data[NoiseHighW*(lane-1)+:NoiseHighW] = noise_reg[lane][NoiseW-1:NoiseFracW];
         end
       end
       WordNoiseHigh: begin
         for (lane = NoiseLowTaps + 1; lane <= Order; lane = lane + 1) begin
-          write_data[SampleW*(lane-NoiseLowTaps-1)+:SampleW] = noise_reg[lane];
+          write_data[NoiseHighW*(lane-NoiseLowTaps-1)+:NoiseHighW] =
+              noise_reg[lane][NoiseW-1:NoiseFracW];
         end
       end
       default: begin
         if (write_word <= WordAcfLast) begin
           write_data[AcfW-1:0] = acf_reg[write_word[LagW-1:0]];
           write_data[HistoryLsb+:SampleW] = he_reg[write_word[LagW-1:0]];
+          write_data[NoiseFracLsb+:NoiseFracW] = noise_reg[write_word[LagW-1:0]][NoiseFracW-1:0];
         end
       end
     endcase

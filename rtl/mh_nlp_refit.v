@@ -11,7 +11,7 @@ module mh_nlp_refit #(
     input  wire [        `MH_CH_W-1:0] start_channel,
     input  wire [               279:0] start_acf,
     input  wire [                 7:0] start_count,
-    input  wire [                36:0] start_bg,
+    input  wire [                42:0] start_bg,
     input  wire [                15:0] start_min_qualify,
     input  wire                        start_shaped,
     output wire                        busy,
@@ -19,7 +19,7 @@ module mh_nlp_refit #(
     output wire [        `MH_CH_W-1:0] done_channel,
     output wire                        done_ok,
     output wire [               125:0] done_coef,
-    output wire [                18:0] done_gain,
+    output wire [                23:0] done_gain,
     output wire                        done_shaped,
     output wire                        lp_recip_req,
     output wire [  `MH_RECIP_IN_W-1:0] lp_recip_in,
@@ -37,7 +37,7 @@ module mh_nlp_refit #(
   localparam integer Order = 6;
   localparam integer CountW = 8;
   localparam integer QualifyW = 16;
-  localparam integer BgW = 37;
+  localparam integer BgW = 43;
 
   // Normalized autocorrelation, r[0] in [2^22, 2^23) before the correction
   localparam integer NormW = 25;
@@ -66,7 +66,7 @@ module mh_nlp_refit #(
   localparam integer ProdW = 2 * MulW;
 
   // Excitation gain
-  localparam integer GainW = 19;
+  localparam integer GainW = 24;
   localparam integer TripleW = RhoW + 1;
   localparam integer BgSplit = 24;
   localparam integer BgHighW = BgW - BgSplit;
@@ -145,7 +145,7 @@ module mh_nlp_refit #(
   reg         [        ChW-1:0] channel_reg;
   reg         [     CountW-1:0] count_reg;
   reg         [   QualifyW-1:0] qualify_reg;
-  reg         [        BgW-1:0] bg_reg;
+  wire        [        BgW-1:0] level;
 
   // Levinson-Durbin state
   reg         [ Lags*NormW-1:0] r_reg;
@@ -435,7 +435,6 @@ module mh_nlp_refit #(
       channel_reg <= start_channel;
       count_reg   <= start_count;
       qualify_reg <= start_min_qualify;
-      bg_reg      <= start_bg;
     end
   end
 
@@ -449,13 +448,17 @@ module mh_nlp_refit #(
       .load_channel(start_channel),
       .load_acf(start_acf),
       .load_shaped(start_shaped),
+      .load_bg(start_bg),
       .shaped(shaped),
       .level_zero(level_zero),
       .check(state_reg == StateCheck),
       .normalize(state_reg == StateNormalize),
       .store(state_reg == StateStore),
       .lag(index_reg),
-      .average(average)
+      .average(average),
+      .level_read((state_reg == StateBlend) && (index_reg != {IndexW{1'b0}})),
+      .level_write(state_reg == StateCorrect),
+      .level(level)
   );
 
   // Load the average with r[0] corrected
@@ -548,13 +551,13 @@ module mh_nlp_refit #(
       StateGainLow: begin
         issue_next = 1'b1;
         kind_next  = KindGainLow;
-        mul_a_next = {{(MulW - BgSplit) {1'b0}}, bg_reg[BgSplit-1:0]};
+        mul_a_next = {{(MulW - BgSplit) {1'b0}}, level[BgSplit-1:0]};
         mul_b_next = {{(MulW - TripleW) {1'b0}}, triple};
       end
       StateGainHigh: begin
         issue_next = 1'b1;
         kind_next  = KindGainHigh;
-        mul_a_next = {{(MulW - BgHighW) {1'b0}}, bg_reg[BgW-1:BgSplit]};
+        mul_a_next = {{(MulW - BgHighW) {1'b0}}, level[BgW-1:BgSplit]};
         mul_b_next = {{(MulW - TripleW) {1'b0}}, triple};
       end
       default: begin
@@ -648,7 +651,7 @@ module mh_nlp_refit #(
     end
   end
 
-  // Form g from bg and rho
+  // Form g from the smoothed level and rho
   mh_nlp_refit_gain u_gain (
       .clk(clk),
       .triple_load(state_reg == StateTriple),

@@ -3,7 +3,7 @@
 module mh_nlp_refit_gain (
     input wire clk,
 
-    // Radicand (3 * bg * rho) >> 18 from two partial products
+    // Radicand (3 * B * rho) >> 14 from two partial products
     input  wire        triple_load,
     input  wire [16:0] rho,
     output wire [17:0] triple,
@@ -14,19 +14,19 @@ module mh_nlp_refit_gain (
     // Square root, one bit per step
     input  wire        root_clear,
     input  wire        root_step,
-    output wire [18:0] root
+    output wire [23:0] root
 );
 
   localparam integer RhoW = 17;
   localparam integer TripleW = RhoW + 1;
-  localparam integer BgW = 37;
+  localparam integer BgW = 43;
   localparam integer BgSplit = 24;
   localparam integer BgHighW = BgW - BgSplit;
-  localparam integer GainShift = 18;
+  localparam integer GainShift = 14;
   localparam integer GainLowW = BgSplit + TripleW - GainShift;
   localparam integer GainHighW = BgHighW + TripleW;
   localparam integer GainHighShift = BgSplit - GainShift;
-  localparam integer GainW = 19;
+  localparam integer GainW = 24;
   localparam integer RadW = 2 * GainW;
   localparam integer RemW = GainW + 1;
 
@@ -51,7 +51,7 @@ module mh_nlp_refit_gain (
   end
 
   // Place the partial products, then shift two bits out per root step
-  // The high part of bg is weighted by 2^24, so its product lands exactly 6
+  // The high part of B is weighted by 2^24, so its product lands exactly 10
   // bits up and the low part alone carries the shifted-out bits.
   always @(posedge clk) begin
     if (low_valid) begin

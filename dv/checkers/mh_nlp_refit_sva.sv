@@ -24,30 +24,37 @@ module mh_nlp_refit_sva (
     input wire                      lp_recip_req,
     input wire [`MH_RECIP_IN_W-1:0] lp_recip_in,
     input wire                      lp_recip_ready,
-    input wire                      lp_recip_valid
+    input wire                      lp_recip_valid,
+    input wire                      average_en,
+    input wire                      average_we,
+    input wire [      `MH_CH_W+2:0] average_addr
 );
 
   localparam integer Lags = 7;
   localparam integer AcfW = 40;
   localparam integer RecipLatency = 12;
   localparam integer AgeW = 11;
-  localparam [AgeW-1:0] DoneCycles = 233;
+  localparam [AgeW-1:0] DoneCycles = 238;
   localparam [AgeW-1:0] SkipCycles = 2;
   localparam [AgeW-1:0] AgeMax = {AgeW{1'b1}};
+  localparam integer AverageWords = 1 << (`MH_CH_W + 3);
 
   // Refit in progress
-  reg  [      AgeW-1:0] age;
-  reg  [  `MH_CH_W-1:0] started_channel;
-  reg                   started_shaped;
-  reg                   started_thin;
-  reg                   started_level;
-  reg  [      AgeW-1:0] waited;
-  reg                   acf_bounded;
+  reg  [        AgeW-1:0] age;
+  reg  [    `MH_CH_W-1:0] started_channel;
+  reg                     started_shaped;
+  reg                     started_thin;
+  reg                     started_level;
+  reg  [        AgeW-1:0] waited;
+  reg                     acf_bounded;
 
   // Reciprocal requests in flight
-  wire                  take;
-  reg                   outstanding;
-  reg  [RecipLatency:1] taken_pipe;
+  wire                    take;
+  reg                     outstanding;
+  reg  [  RecipLatency:1] taken_pipe;
+
+  // Words of the average RAM written since reset
+  reg  [AverageWords-1:0] average_written;
 
   // Every lag of an autocorrelation is bounded by R[0]
   always @(*) begin
@@ -105,6 +112,20 @@ module mh_nlp_refit_sva (
       end
     end
   end
+
+  // Track written words of the average RAM
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      average_written <= {AverageWords{1'b0}};
+    end else if (average_en && average_we) begin
+      average_written[average_addr] <= 1'b1;
+    end
+  end
+
+  // The average and level of a channel are read only after they are written
+  a_average_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (average_en && !average_we) |-> average_written[average_addr]);
 
   // Start and done
   a_start_idle :
@@ -194,5 +215,8 @@ bind mh_nlp_refit mh_nlp_refit_sva u_refit_sva (
     .lp_recip_req(lp_recip_req),
     .lp_recip_in(lp_recip_in),
     .lp_recip_ready(lp_recip_ready),
-    .lp_recip_valid(lp_recip_valid)
+    .lp_recip_valid(lp_recip_valid),
+    .average_en(u_shape.u_average.en),
+    .average_we(u_shape.u_average.we),
+    .average_addr(u_shape.addr_full)
 );

@@ -56,7 +56,7 @@ module mh_nlp_sva #(
   localparam [AgeW-1:0] AgeMax = {AgeW{1'b1}};
   localparam [RefitAgeW-1:0] RefitLimit = 1000;
   localparam [RefitAgeW-1:0] RefitRequest = 10;
-  localparam [RefitAgeW-1:0] RefitCycles = 233;
+  localparam [RefitAgeW-1:0] RefitCycles = 238;
   localparam [RefitAgeW-1:0] RefitAgeMax = {RefitAgeW{1'b1}};
   localparam [`MH_NLP_WEIGHT_W-1:0] WeightOne = 17'h10000;
 
