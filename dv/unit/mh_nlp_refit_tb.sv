@@ -991,9 +991,11 @@ module mh_nlp_refit_tb;
     run_block(acf_block("largest R[0]", values, 255, 0, (64'd1 << BgW) - 1), 0);
     values = '{64'sd4194304, 64'sd2097152, 0, 0, 0, 0, 0};
     run_block(acf_block("R[0] = 2^22", values, 20, 20, (64'd1 << BgW) - 1), 0);
-    values = '{64'sd4194304, 64'sd2097152, 0, 0, 0, 0, 0};
-    run_block(acf_block("zero background", values, 20, 20, 0), 0);
     // Restart the channel so that its level is the block's own
+    values = '{64'sd4194304, 64'sd2097152, 0, 0, 0, 0, 0};
+    block = acf_block("zero background", values, 20, 20, 0);
+    block.restart = 1'b1;
+    run_block(block, 0);
     values = '{64'sd1073741824, 0, 0, 0, 0, 0, 0};
     block = acf_block("flat spectrum, full background", values, 20, 1, (64'd1 << BgW) - 1);
     block.restart = 1'b1;
