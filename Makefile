@@ -82,7 +82,7 @@ REFIT_DUMPS := $(words $(filter nlp@%,$(TESTS)))
 
 # Tests that fail for a reason given in the README's known issues
 # The summary still prints their failures and fails if one of them passes.
-KNOWN_FAIL := cng_level_low@nlpwide
+KNOWN_FAIL :=
 
 # Cover points that no test reaches yet, listed in the README's known issues
 # make coverage prints them, and notes a listed point that a run has hit.

@@ -86,7 +86,7 @@ unit, and collects the events and statistics.
   tracking in near-end silence, and comfort noise from an LFSR through a
   sixth-order all-pole filter. The filter is refitted every 10 ms by fixed-point
   Levinson-Durbin from a per-channel average of normalized block
-  autocorrelations, and a refit ends at most 249 cycles after its block closes.
+  autocorrelations, and a refit ends at most 254 cycles after its block closes.
 - Fixed output slots, shadowed APB configuration taking effect at the strobe,
   underrun, overrun, protocol-error, drop and late-handshake accounting, and
   detector and tone events posted at the next accepted strobe, all with exact
@@ -165,10 +165,11 @@ printed, and they stand in the known issues below.
 | Frame load, 32 wideband channels | within 36,000 of the 48,000 cycles | 33,976 cycles in each of four frames, which is 32,768 cycles for the 65,536 tap updates and 1,208 of overhead | `make test` (`frame_load_wb`) |
 | ERLE after 1 s, white noise, sparse paths, ERL 6 to 20 dB, 10 to 40 ms delay, near-end noise 50 dB below the far end | at least 30 dB after 1 s of white-noise far end | 34.7 to 41.4 dB (lowest 10 ms window after 1 s, four channels). The conventional ratio of Sin power to error power, which the noise caps, averages 28.8 to 40.7 dB over the same windows | `make test` (`erle`) |
 | Fixed point against floating-point IPNLMS | within 1 dB of a floating-point IPNLMS at every 10 ms | 0.61 dB largest difference over the 469 windows of 480 that carry echo. The first 1 to 4 windows of each channel end before its echo arrives and are not compared | `make test` (`erle`, `ipnlms_float`) |
-| Comfort-noise level against the near-end background, ERL 6 dB, far-end spurts | within 2 dB of the measured near-end background | -0.47 to +0.71 dB (two narrowband and two wideband channels) | `make test` (`cng_level`) |
-| Comfort-noise shape, normalized lags 1 and 2 against the background | none (the test allows 0.1) | 0.085 largest difference. Seeds 2 to 4, which are not in the test list, gave at most 0.075 on an earlier tree | `make test` (`cng_level`) |
-| Refit end after the closing record | no more than 1,000 cycles (specification) | 243 to 244 cycles in the processor bench with the reciprocal timing of the block, within the 249 cycles that the specification derives. Under random reciprocal stalls the bench saw up to 252 | `make test` (`nlp`) |
-| Six-order refit from its start | 233 cycles plus one for each cycle that a request waits (specification) | exactly that on all 801 six-order fits of two seeds | `make test` (`refit`) |
+| Comfort-noise level against the near-end background, ERL 6 dB, far-end spurts | within 2 dB of the measured near-end background | -0.13 to +0.74 dB (two narrowband and two wideband channels) | `make test` (`cng_level`) |
+| Comfort-noise level over quiet and low-pass backgrounds, -80 to -40 dBm0, white or through a one-pole filter at 0.9 or 0.99, no far end | within 2 dB of the measured near-end background | -1.23 to +1.33 dB over the 24 cases (12 narrowband and 12 wideband channels) | `make test` (`cng_level_low`) |
+| Comfort-noise shape, normalized lags 1 and 2 against the background | none (the test allows 0.1) | 0.079 largest difference | `make test` (`cng_level`) |
+| Refit end after the closing record | no more than 1,000 cycles (specification) | at most 249 cycles in the processor bench with the reciprocal timing of the block, within the 254 cycles that the specification derives. Under random reciprocal stalls the bench saw up to 259 | `make test` (`nlp`) |
+| Six-order refit from its start | 238 cycles plus one for each cycle that a request waits (specification) | exactly that on all 775 six-order fits of two seeds | `make test` (`refit`) |
 | Processor Sout after `rec_taken` | no later than 180 cycles (specification) | 130 cycles at most, with the other tail units answering at random within their budgets | `make test` (`nlp`) |
 | Channels enabled ahead of a 40 ms echo, ERL 6 dB, noise 50 dB below the far end | at least 30 dB after 1 s of white-noise far end | 37.7 and 37.7 dB lowest 10 ms window after 1 s, 30 dB first reached at 420 to 530 ms | `make test` (`dtd_fresh_delay`) |
 | The same with noise 30 dB below the far end | none (the test holds it to 30 dB) | 30.6 and 30.4 dB lowest window (mean 32.5 and 32.2 dB), 30 dB first reached at 540 and 700 ms | `make test` (`dtd_fresh_delay`) |
@@ -245,21 +246,15 @@ size.
 
 ## Known issues
 
-This is not yet a release: `cng_level_low` fails, units have not passed
-layout, and the items below are open.
+This is not yet a release: units have not passed layout, and the items below
+are open.
 
-- The comfort noise misses its 2 dB target over a strongly coloured near-end
-  background. `cng_level_low` (listed in `KNOWN_FAIL`) fails 6 of its 24 cases,
-  all with a background through a one-pole low-pass filter at 0.99: +3.89 and
-  +2.75 dB at -80 dBm0, +2.34 dB at -70 dBm0 wideband, -4.21 and -2.81 dB at
-  -60 dBm0 and -3.37 dB at -40 dBm0 wideband (seed 1). The block matches the
-  processor model on every sample, so the fault lies in the specified
-  arithmetic. Two effects meet. The background tracking reads 2.0 to 3.6 dB
-  low over such noise, because about 30% of its samples fail the `ps <= 2*bg`
-  qualification, and at -80 and -70 dBm0 the excitation and filter rounding
-  add 2 to 7 dB over `bg/64`. White noise and a pole at 0.9 stay within
-  -1.11 to +1.30 dB. The fix needs a change to the specification, the model
-  and `mh_nlp`.
+- The comfort-noise arithmetic now carries six fractional bits in `ps`, `bg`
+  and the filter state and averages the level over blocks. This took mh_nlp
+  from 29,607 to 33,792 cells in the flow's synthesis step run on the unit
+  alone (`UNIT=mh_nlp` with `syn/config.mk`), and neither
+  `make synth` nor the layout of mh_nlp has been run again since, so their
+  figures above are from the earlier processor.
 
 - `make test` misses the ten-minute aim. It took 24.4 minutes on six cores,
   and `slot_2000` alone needs about 1,100 s of CPU on one thread. A profile of
