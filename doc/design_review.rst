@@ -205,7 +205,7 @@ top level, and T9 in a later detector test.
      - Serious
      - The excitation is rounded.
      - ``cng_level`` (level on a coloured background), ``cng_check``
-       (comfort-noise power within 0.5 dB of ``bg/64`` for every fit with
+       (comfort-noise power within 0.5 dB of ``B/4096`` for every fit with
        ``g`` of 64 or more)
    * - T2
      - Before the first refit of a channel whose far end talks first, the gate
@@ -232,8 +232,9 @@ top level, and T9 in a later detector test.
      - A background that falls to silence, or a block rejected by the guard,
        keeps the old comfort-noise level.
      - Minor
-     - A block with enough qualifying samples always sets the level, with a
-       flat filter when a step is rejected or the channel has no average yet.
+     - A block with enough qualifying samples always folds its ``bg`` into the
+       level, with a flat filter when a step is rejected or the channel has no
+       average yet.
      - ``nlp`` and ``refit`` check refits that fall back to a flat filter
        against their models, and ``refit`` includes R[0] = 0.
    * - T5
@@ -311,7 +312,7 @@ autocorrelation per channel in its own RAM.
      - Serious
      - Every block with enough qualifying samples is normalized and folded
        into a recursive average with the shift 3, and the fit is taken from
-       the average. The level still comes from ``bg``.
+       the average. The level is averaged separately (see L4).
      - ``cng_level`` holds the normalized lags 1 and 2 of the comfort noise
        within 0.1 of the background's. ``refit`` checks the average against
        the bench's own copy, and ``nlp`` its folding and restarts against
@@ -375,3 +376,62 @@ clear requested while the channel is held and then performed, a bypass or a
 tone disable on the record that sets the flag, an echo-path change while the
 flag is set, an echo-path change and a divergence on one sample, a reset, and
 a channel disabled and enabled again. None of these cases failed.
+
+Comfort-noise level over quiet and low-pass backgrounds
+-------------------------------------------------------
+
+These faults were found by ``cng_level_low``, which missed the 2 dB target in
+6 of its 24 cases, all with a background through a one-pole low-pass filter at
+0.99: +3.89 and +2.75 dB at -80 dBm0, +2.34 dB at -70 dBm0 wideband, and
+-4.21, -2.81 and -3.37 dB at -60 and -40 dBm0. The block and the model agreed
+on every sample. The fixes changed the specified arithmetic of the processor
+and the refit, and with them every case is within -1.23 to +1.33 dB (seed 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - ``ps`` averages 64 samples, so over a background with a pole at 0.99 it
+       exceeds twice its mean in about 30% of the far-quiet samples. The
+       qualification at 3 dB dropped that upper tail, and ``bg`` read 2 to
+       3.6 dB low.
+     - Serious
+     - A far-quiet sample qualifies up to 9 dB above ``bg``.
+     - ``cng_level_low``, ``cng_level``
+   * - L2
+     - At -80 dBm0 ``ps`` is about 170 units, so the floor of the leak added
+       up to 0.75 dB, and the floor of the step toward ``ps`` with SMOOTH 8
+       moved ``bg`` down by one unit whenever ``ps`` was below it but up only
+       when ``ps`` was 256 units above it.
+     - Serious
+     - ``ps`` and ``bg`` carry 6 fractional bits (43 bits).
+     - ``cng_level_low``
+   * - L3
+     - The filter state was rounded to 16 bits at every sample, and a
+       low-pass fit amplifies that rounding noise by up to 1/rho. At -80 and
+       -70 dBm0 it added 2 to 7 dB. ``g`` was 1 to 3 at -80 dBm0 with a
+       low-pass fit, so its floor alone cost up to 4 dB.
+     - Serious
+     - The excitation and the filter state carry 6 fractional bits, only the
+       output is rounded to 16 bits, and ``g`` has 24 bits instead of 19.
+       The square root takes 5 more cycles, so a refit ends at most 254
+       cycles after its closing record.
+     - ``cng_level_low``, ``cng_check`` (comfort-noise power of each fit
+       against ``B/4096``), ``refit``
+   * - L4
+     - ``bg`` follows only the last few hundred samples, and the fit played
+       through a far-end spurt took the value at the end of the last block
+       before it. Over a background with a pole at 0.99 that value scatters
+       by 2 dB and more from block to block.
+     - Serious
+     - The refit folds ``bg`` of every block with enough qualifying samples
+       into a smoothed level ``B`` with the shift 2, held with ``S``, and
+       takes the gain from ``B``.
+     - ``cng_level_low``, ``refit`` and ``cng_check`` (the chain of ``B``
+       across refits)

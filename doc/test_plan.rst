@@ -517,8 +517,8 @@ Tests
        there must be within 0.1 of the background's. The log also gives, per
        channel, the mean and spread of the lags of every block and fit refit
        while measuring, and the lags that the fits heard in Sout predict
-       (``+REFITS`` lists every refit). With seed 1 the levels differ by -0.47
-       to +0.71 dB and the largest lag difference is -0.085, at lag 2 of the
+       (``+REFITS`` lists every refit). With seed 1 the levels differ by -0.13
+       to +0.74 dB and the largest lag difference is -0.079, at lag 2 of the
        narrowband coloured channel
    * - ``cng_level_low``
      - nlpwide
@@ -533,10 +533,12 @@ Tests
        0.2 s and must agree within 2 dB, and every Sout write must equal the
        processor model. The log also gives ``B/4096`` of the fits heard, which
        separates the level tracking from the excitation arithmetic. With seed
-       1 the white and 0.9 cases are within -1.11 to +1.30 dB, and six of the
-       0.99 cases miss the target: +3.89 and +2.75 dB at -80 dBm0, +2.34 dB at
-       -70 dBm0 wideband, -4.21 and -2.81 dB at -60 dBm0 and -3.37 dB at
-       -40 dBm0 wideband
+       1 the white and 0.9 cases are within -0.40 to +0.72 dB and the 0.99
+       cases within -1.23 to +1.33 dB. A 0.8 s window of a background with a
+       pole at 0.99 holds few independent stretches, and over seeds 1 to 3 the
+       differences of these cases scatter by about 1 dB (standard deviation).
+       Seed 3, which is not in the test list, misses the target by 0.08 dB in
+       the narrowband case at -70 dBm0
    * - ``nlp_gating``
      - mid
      - The gate closes on far-end speech and opens at its end and on double
@@ -612,7 +614,8 @@ run, and each unit testbench binds the checkers of its own units:
 * No context word of the double-talk detector, the tone disabler or the
   nonlinear processor is read before the channel's record has written it since
   the channel last became fresh (the bound checkers of ``mh_dtd``, ``mh_tone``
-  and ``mh_nlp``).
+  and ``mh_nlp``), and no word of the refit engine's average RAM, ``B``
+  included, is read before it has been written since reset.
 * The handshakes, one-cycle pulses and time limits of every unit interface,
   among them the 120-cycle flag limit of the detectors, the processor's
   180-cycle Sout limit, the refit bound of 238 cycles plus one for each

@@ -166,7 +166,7 @@ printed, and they stand in the known issues below.
 | ERLE after 1 s, white noise, sparse paths, ERL 6 to 20 dB, 10 to 40 ms delay, near-end noise 50 dB below the far end | at least 30 dB after 1 s of white-noise far end | 34.7 to 41.4 dB (lowest 10 ms window after 1 s, four channels). The conventional ratio of Sin power to error power, which the noise caps, averages 28.8 to 40.7 dB over the same windows | `make test` (`erle`) |
 | Fixed point against floating-point IPNLMS | within 1 dB of a floating-point IPNLMS at every 10 ms | 0.61 dB largest difference over the 469 windows of 480 that carry echo. The first 1 to 4 windows of each channel end before its echo arrives and are not compared | `make test` (`erle`, `ipnlms_float`) |
 | Comfort-noise level against the near-end background, ERL 6 dB, far-end spurts | within 2 dB of the measured near-end background | -0.13 to +0.74 dB (two narrowband and two wideband channels) | `make test` (`cng_level`) |
-| Comfort-noise level over quiet and low-pass backgrounds, -80 to -40 dBm0, white or through a one-pole filter at 0.9 or 0.99, no far end | within 2 dB of the measured near-end background | -1.23 to +1.33 dB over the 24 cases (12 narrowband and 12 wideband channels) | `make test` (`cng_level_low`) |
+| Comfort-noise level over quiet and low-pass backgrounds, -80 to -40 dBm0, white or through a one-pole filter at 0.9 or 0.99, far-end spurts | within 2 dB of the measured near-end background | -1.23 to +1.33 dB over the 24 cases (12 narrowband and 12 wideband channels) | `make test` (`cng_level_low`) |
 | Comfort-noise shape, normalized lags 1 and 2 against the background | none (the test allows 0.1) | 0.079 largest difference | `make test` (`cng_level`) |
 | Refit end after the closing record | no more than 1,000 cycles (specification) | at most 249 cycles in the processor bench with the reciprocal timing of the block, within the 254 cycles that the specification derives. Under random reciprocal stalls the bench saw up to 259 | `make test` (`nlp`) |
 | Six-order refit from its start | 238 cycles plus one for each cycle that a request waits (specification) | exactly that on all 775 six-order fits of two seeds | `make test` (`refit`) |
@@ -254,7 +254,20 @@ are open.
   from 29,607 to 33,792 cells in the flow's synthesis step run on the unit
   alone (`UNIT=mh_nlp` with `syn/config.mk`), and neither
   `make synth` nor the layout of mh_nlp has been run again since, so their
-  figures above are from the earlier processor.
+  figures above are from the earlier processor. The whole `make test` has not
+  been run since either, so the `slot_2000` figures above also come from the
+  earlier processor.
+- `cng_level_low` passes with seed 1, the seed of the test list, with 0.67 dB
+  to spare. Seeds 2 and 3, which are not in the list, gave -0.77 to +1.56 dB
+  and -0.64 to +2.08 dB, so seed 3 misses the target by 0.08 dB in the
+  narrowband case at -70 dBm0 with a pole at 0.99, where `B/4096` of the fits
+  played reads 1.36 dB above the background. Over such a background 0.8 s
+  holds few independent stretches, and the differences of the cases with a
+  pole at 0.99 scatter by about 1 dB (standard deviation) over the three
+  seeds. `cng_check` holds the power of every well-conditioned fit to 0.5 dB
+  of `B/4096`, so the scatter comes from `B` and from the measured powers,
+  not from the filter arithmetic. No change that gives a margin on every
+  seed has been found yet.
 
 - `make test` misses the ten-minute aim. It took 24.4 minutes on six cores,
   and `slot_2000` alone needs about 1,100 s of CPU on one thread. A profile of
