@@ -473,19 +473,20 @@ Tests
        within 200, and ``nlp_busy`` high from the cycle after ``rec_taken`` and
        low within 200 cycles of the last record. While the step computation
        holds the reciprocal for two single cycles per record, a refit with no
-       record after it ends within 249 cycles of its closing record, and within
+       record after it ends within 254 cycles of its closing record, and within
        1,000 under random reciprocal stalls. It also writes every refit with
-       the average before and after it for ``cng_check``.
+       the averages ``S`` and ``B`` before and after it for ``cng_check``.
    * - ``refit``
      - unitrefit
      - Every refit of ``mh_nlp_refit`` against the bench's own reading of the
        refit pseudo-code on 32 channels: ``a[1..6]``, ``g``, ``done_ok``,
-       ``done_shaped`` and the number of reciprocal requests. Blocks are white,
+       ``done_shaped`` and the number of reciprocal requests, with the
+       bench's own copy of ``S`` and ``B`` of every channel. Blocks are white,
        coloured, resonant, sinusoidal or constant signals with and without
        qualifying gaps, arbitrary lag sets, lags that put ``kq`` on both sides
        of the guard, and R[0] = 0 on an empty and on a filled average, with
        averages restarted at random, five reciprocal ready policies and resets
-       inside a refit. A six-order fit is done exactly 233 cycles after
+       inside a refit. A six-order fit is done exactly 238 cycles after
        ``start`` plus one cycle for every cycle in which a request waits, and
        no other refit takes longer. Fits on averages of whole signal blocks are
        held to a floating-point Levinson-Durbin (prediction error power within
@@ -493,14 +494,14 @@ Tests
    * - ``cng_check``
      - Python
      - Every refit of the ``nlp`` runs repeated bit-exactly in Python,
-       including the smoothed autocorrelation, which must carry over from the
-       channel's previous refit unless a restart cleared it. A floating-point
-       average of the same blocks, scaled by the same powers of two, stays
-       within 9 units of the fixed one, and a floating-point Levinson-Durbin on
-       it agrees with the fit (each coefficient within 0.005 and the prediction
-       error power within 0.1 dB when it is at least 1/16 of R[0]). Every
-       accepted filter is stable, and the comfort-noise power of the fit is
-       within 0.5 dB of ``bg/64`` when ``g`` is 64 or more and the
+       including the smoothed autocorrelation and level, which must carry over
+       from the channel's previous refit unless a restart cleared them. A
+       floating-point average of the same blocks, scaled by the same powers of
+       two, stays within 9 units of the fixed one, and a floating-point
+       Levinson-Durbin on it agrees with the fit (each coefficient within 0.005
+       and the prediction error power within 0.1 dB when it is at least 1/16 of
+       R[0]). Every accepted filter is stable, and the comfort-noise power of
+       the fit is within 0.5 dB of ``B/4096`` when ``g`` is 64 or more and the
        floating-point prediction error power is at least 1/16 of R[0]
    * - ``ipnlms_float``
      - Python
@@ -518,8 +519,8 @@ Tests
        there must be within 0.1 of the background's. The log also gives, per
        channel, the mean and spread of the lags of every block and fit refit
        while measuring, and the lags that the fits heard in Sout predict
-       (``+REFITS`` lists every refit). With seed 1 the levels differ by -0.47
-       to +0.71 dB and the largest lag difference is -0.085, at lag 2 of the
+       (``+REFITS`` lists every refit). With seed 1 the levels differ by -0.13
+       to +0.74 dB and the largest lag difference is -0.079, at lag 2 of the
        narrowband coloured channel
    * - ``cng_level_low``
      - nlpwide
@@ -532,13 +533,14 @@ Tests
        pause of 100 ms, with no double talk and ERL plus ERLE at 36 dB while it
        talks. The two powers are taken as in ``cng_level`` over 0.8 s after
        0.2 s and must agree within 2 dB, and every Sout write must equal the
-       processor model. The log also gives ``bg/64`` of the fits heard, which
+       processor model. The log also gives ``B/4096`` of the fits heard, which
        separates the level tracking from the excitation arithmetic. With seed
-       1 the white and 0.9 cases are within -1.11 to +1.30 dB, and six of the
-       0.99 cases miss the target: +3.89 and +2.75 dB at -80 dBm0, +2.34 dB at
-       -70 dBm0 wideband, -4.21 and -2.81 dB at -60 dBm0 and -3.37 dB at
-       -40 dBm0 wideband. The test therefore fails, and it is listed in
-       ``KNOWN_FAIL``
+       1 the white and 0.9 cases are within -0.40 to +0.72 dB and the 0.99
+       cases within -1.23 to +1.33 dB. A 0.8 s window of a background with a
+       pole at 0.99 holds few independent stretches, and over seeds 1 to 3 the
+       differences of these cases scatter by about 1 dB (standard deviation).
+       Seed 3, which is not in the test list, misses the target by 0.08 dB in
+       the narrowband case at -70 dBm0
    * - ``nlp_gating``
      - mid
      - The gate closes on far-end speech and opens at its end and on double
@@ -615,10 +617,11 @@ run, and each unit testbench binds the checkers of its own units:
 * No context word of the double-talk detector, the tone disabler or the
   nonlinear processor is read before the channel's record has written it since
   the channel last became fresh (the bound checkers of ``mh_dtd``, ``mh_tone``
-  and ``mh_nlp``).
+  and ``mh_nlp``), and no word of the refit engine's average RAM, ``B``
+  included, is read before it has been written since reset.
 * The handshakes, one-cycle pulses and time limits of every unit interface,
   among them the 120-cycle flag limit of the detectors, the processor's
-  180-cycle Sout limit, the refit bound of 233 cycles plus one for each
+  180-cycle Sout limit, the refit bound of 238 cycles plus one for each
   waiting reciprocal request, and the reciprocal port that is never busy in
   two consecutive cycles.
 * The register file: the read-back of every register, W1C against a set in
