@@ -1361,21 +1361,22 @@ The refit of a block with R, count and bg does::
 low-priority port, and ``isqrt`` is the integer square root (floor).
 ``r[i] - S[i]`` is a 25-bit signed difference and ``>>> 3`` floors it, so
 every ``S[i]`` stays between its old value and ``r[i]``, and ``S[0]`` stays in
-``[2^22, 2^23)``. In the same way ``bg - B`` is a 44-bit signed difference, and ``B``
-stays between its old value and ``bg``. ``shaped`` in the fold of ``B`` is its
-value before the refit. ``kq`` is the reflection coefficient in Q1.15, ``rho``
-is the prediction error power relative to ``r[0]`` in Q0.16, and ``acc`` is
-below 2^31 in magnitude. The guard on ``kq`` keeps the all-pole filter stable,
-because every reflection coefficient of an accepted fit has a magnitude below
-one. A rejected reflection coefficient gives a flat filter, and the level still
-comes from ``B``. A block with R[0] = 0 is refit from the unchanged ``S``, or
-with a flat filter while ``shaped`` is clear, and its ``bg`` is folded into
-``B`` all the same, so a background that falls to silence is still followed. A
-fresh channel has ``g = 0``, a flat filter, ``fit`` and ``shaped`` clear, and
-its gate stays open until its first refit, so the residual passes rather than
-silence. Its first block with enough qualifying samples and R[0] > 0 starts
-both averages. While ``shaped`` is clear, ``B`` holds no value from an earlier
-block, and the gain comes from the block's own ``bg``.
+``[2^22, 2^23)``. In the same way ``bg - B`` is a 44-bit signed difference, and
+``B`` stays between its old value and ``bg``. ``shaped`` in the fold of ``B``
+is its value before the refit. ``kq`` is the reflection coefficient in Q1.15,
+``rho`` is the prediction error power relative to ``r[0]`` in Q0.16, and
+``acc`` is below 2^31 in magnitude. The guard on ``kq`` keeps the all-pole
+filter stable, because every reflection coefficient of an accepted fit has a
+magnitude below one. A rejected reflection coefficient gives a flat filter, and
+the level still comes from ``B``. A block with R[0] = 0 is refit from the
+unchanged ``S``, or with a flat filter while ``shaped`` is clear, and its
+``bg`` is folded into ``B`` all the same, so a background that falls to silence
+is still followed. A fresh channel has ``g = 0``, a flat filter, ``fit`` and
+``shaped`` clear, and its gate stays open until its first refit, so the
+residual passes rather than silence. Its first block with enough qualifying
+samples and R[0] > 0 starts both averages. While ``shaped`` is clear, ``B``
+holds no value from an earlier block, and the gain comes from the block's own
+``bg``.
 
 The refit updates ``S``, ``B`` and ``shaped`` when it runs, not at the next
 strobe. A restart of the channel discards a refit that is in progress or
