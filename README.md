@@ -254,9 +254,8 @@ are open.
   from 29,607 to 33,792 cells in the flow's synthesis step run on the unit
   alone (`UNIT=mh_nlp` with `syn/config.mk`), and neither
   `make synth` nor the layout of mh_nlp has been run again since, so their
-  figures above are from the earlier processor. The whole `make test` has not
-  been run since either, so the `slot_2000` figures above also come from the
-  earlier processor.
+  figures above are from the earlier processor. `slot_2000` was run again on
+  the new processor and gave the figures above unchanged.
 - `cng_level_low` passes with seed 1, the seed of the test list, with 0.67 dB
   to spare. Seeds 2 and 3, which are not in the list, gave -0.77 to +1.56 dB
   and -0.64 to +2.08 dB, so seed 3 misses the target by 0.08 dB in the
