@@ -247,16 +247,24 @@ size.
 
 ## Known issues
 
-This is not yet a release: mh_mem has not passed layout, and the items
-below are open.
+This is not yet a release: mh_mem has not passed layout, mh_nlp has not been
+laid out or synthesized at full size since its comfort-noise change, and the
+items below are open.
 
 - The comfort-noise arithmetic now carries six fractional bits in `ps`, `bg`
   and the filter state and averages the level over blocks. This took mh_nlp
   from 29,607 to 33,792 cells in the flow's synthesis step run on the unit
   alone (`UNIT=mh_nlp` with `syn/config.mk`), and neither
   `make synth` nor the layout of mh_nlp has been run again since, so their
-  figures above are from the earlier processor. `slot_2000` was run again on
-  the new processor and gave the figures above unchanged.
+  figures above are from the earlier processor. Neither has `make gate`.
+  `slot_2000` was run again on the new processor and gave the figures above
+  unchanged. That unit synthesis also shows -155 ps at the slow corner on the
+  path from the `cfg_nlp_gate` input to `v_reg`, which had +22 ps before,
+  because the unit run gives every input half the period. The logic of that
+  path did not change. At the block level the input comes from registers in
+  mh_regs, but the next layout of mh_nlp uses the same input budget, so it is
+  expected to miss setup on that path unless the configuration is registered
+  inside mh_nlp.
 - `cng_level_low` passes with seed 1, the seed of the test list, with 0.67 dB
   to spare. Seeds 2 and 3, which are not in the list, gave -0.77 to +1.56 dB
   and -0.64 to +2.08 dB, so seed 3 misses the target by 0.08 dB in the
