@@ -725,6 +725,9 @@ runs as well but keep their line data. Among the runs that keep it, only
 configured step while the boost is set, and only ``nlp_reversal`` reaches a
 tone block that ends without qualifying in ``mh_tone_path``. The cover points
 of ``tone_threshold`` came out with the same counts from both kinds of binary.
+The comparison has not been repeated since the comfort-noise change of
+``mh_nlp``. With it the merged figures of a normal run are 795 of 801 lines and
+923 of 942 branches.
 
 The check must be repeated when a test or the RTL changes in a way that could
 move a line or branch point into one of these runs alone. Run ``make test

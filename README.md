@@ -149,10 +149,11 @@ needs Icarus Verilog.
 is simulated once) with `make formal` and `make mutants` alongside, then
 `make coverage` on the runs that the tests left. `slot_2000` is listed in
 `COV_PLAIN` and runs on its plain binary there, because instrumentation about
-doubles its 904 s of CPU, so it adds no coverage data. The twelve long runs of
+doubles its 554 s of CPU, so it adds no coverage data. The twelve long runs of
 `COV_USER` run on binaries with cover points alone, because the other runs
 reach every line and branch that they reach (the test plan gives the
-comparison), and the line-coverage binaries are compiled at -O1. Tests listed in `KNOWN_FAIL`
+comparison). The line-coverage binaries are compiled at -O1 and linked with
+link-time optimization. Tests listed in `KNOWN_FAIL`
 and cover points listed in `KNOWN_UNHIT` in the Makefile still run and are
 printed, and they stand in the known issues below.
 
@@ -185,11 +186,11 @@ printed, and they stand in the known issues below.
 | Tones 150 Hz off, 7 dB under the threshold or 25 ms long, and reversals every 300 or 600 ms | none | no ANSWER for the first three and no REVERSAL for the last two | `make test` (`tone_reject`) |
 | Tone frequency offset | REVERSAL below 25 Hz off between consecutive blocks and below 12.5 Hz across a bridged block (specification) | REVERSAL 9.9 ms after a reversal at 2120 Hz (block edge) and 14.9 ms after one at 2110 Hz (bridged), ANSWER at 2080 Hz, each as the model decides | `make test` (`tone_detect`) |
 | dB conversion of the ERL and ERLE statistics | within 0.08 dB of 10 log10(U/V) inside the Q8.8 range (specification) | 0.0711 dB worst over 679,708 input pairs that bound the error of every 46-bit pair, in the model that the block matches bit for bit | `make test` (`selftest`) |
-| `make test` on 8 cores | 10 minutes | Not measured alone on this tree of 62 tests. The last measurement, of 57 tests, took 24.4 minutes on 6 free cores with a CI run on the other two | `make test` |
-| Whole CI run | 110 CPU-minutes, and 80 minutes on 2 idle cores | Not met. One run of this tree passed (64 passed, 0 failed) in 104.7 minutes and 305.8 CPU-minutes (17,937 s user, 409 s system) on 4 cores and later 7, while two layouts and other builds loaded the machine, which inflates CPU time. It was not timed on 2 idle cores. `slot_2000` took 1,020 s of CPU in it | `time bash .ci/run` |
+| `make test` on 8 cores | 10 minutes | Not met. Not measured alone on this tree, but `slot_2000` alone takes 554 s of CPU on one thread, and the builds come before it | `make test` |
+| Whole CI run | 110 CPU-minutes, and 80 minutes on 2 idle cores | 90.7 CPU-minutes (5,277 s user, 168 s system) and 45.6 minutes on cores 0 and 1 of an otherwise idle machine, with an empty HOME, 65 passed and 0 failed. `slot_2000` took 554 s of CPU in it | `time taskset -c 0,1 bash .ci/run` |
 | Mutants | every row killed or proved | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 reported gone (its line was rewritten), of 31 rows | `make mutants` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
-| RTL line and branch coverage | 90% | 99.4% lines (788 of 793), 98.0% branches (913 of 932), over every test except `slot_2000`. The exclusions and their reasons are in the test plan | `make coverage` |
+| RTL line and branch coverage | 90% | 99.3% lines (795 of 801), 98.0% branches (923 of 942), over every test except `slot_2000`. The exclusions and their reasons are in the test plan | `make coverage` |
 | Cover points of the test plan | every point hit | 82 of 82 hit over the same runs | `make coverage` |
 | Cells and RAM macros, full size | none | 254,152 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
 | Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +552 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata[1]`, through the unbuffered `rst_n` net (fanout 104) and six gates of mh_regs, and +994 ps from a register or macro (a carry chain in mh_tone), 0 of 36,609 endpoints failing | `make synth` |
@@ -277,20 +278,14 @@ items below are open.
   not from the filter arithmetic. No change that gives a margin on every
   seed has been found yet.
 
-- `make test` misses the ten-minute aim. It took 24.4 minutes on six cores,
-  and `slot_2000` alone needs about 1,100 s of CPU on one thread. A profile of
-  it puts about 27% in Verilator's assertion-control queries (two per bound
-  assertion per cycle), 19% in the bound checkers, 10% in the RTL and 1.5% in
-  the testbench classes. Two Verilator threads cost about four times the CPU,
-  so they are not used.
-- `.ci/run` exceeds 110 CPU-minutes. A run of the earlier tree of 55
-  simulations on an idle 8-core machine took 222 CPU-minutes. The tone,
-  echo-path-change, fine-step and processor tests now end at their last check,
-  which cuts 4% to 36% of their simulated cycles. Measured but not yet in the
-  flow: `--coverage-user` alone about doubles a plain run (`tone_threshold`
-  118 s plain and 235 s with cover points only, on a loaded machine), and an
-  instrumented mid build takes 177 s of CPU at -O1 against 300 s at -O2, with
-  the same run time and coverage data for `cng_restart`.
+- `make test` misses the ten-minute aim, because `slot_2000` alone takes 554 s
+  of CPU on one thread after the builds. A profile of it puts 1.6% in
+  Verilator's assertion-control query, which Verilator makes once per group of
+  assertions. A build that profiles every statement puts about 18% in the
+  bound checkers, spread over about 250 assertions, and most of the rest in
+  the RTL, where the per-cycle loops over
+  every channel in mh_regs, mh_norm, mh_dtd and mh_mem are the largest share.
+  Two Verilator threads cost about four times the CPU, so they are not used.
 - Layout has passed for mh_filt, mh_tone, mh_frame (16 channels), mh_dtd,
   mh_norm, mh_nlp and mh_regs (16 channels).
   The first three were timed with port budgets from the ideal clock edge.
