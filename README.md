@@ -192,9 +192,9 @@ printed, and they stand in the known issues below.
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
 | RTL line and branch coverage | 90% | 99.3% lines (795 of 801), 98.0% branches (923 of 942), over every test except `slot_2000`. The exclusions and their reasons are in the test plan | `make coverage` |
 | Cover points of the test plan | every point hit | 82 of 82 hit over the same runs | `make coverage` |
-| Cells and RAM macros, full size | none | 254,152 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
-| Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +552 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata[1]`, through the unbuffered `rst_n` net (fanout 104) and six gates of mh_regs, and +994 ps from a register or macro (a carry chain in mh_tone), 0 of 36,609 endpoints failing | `make synth` |
-| Netlist at 2 channels of 8 taps, `basic` against the reference model | passes one top-level test | passes on 136,202 cells with 12 fakeram_256x64, 30 beats compared, 0 slot variation | `make gate` |
+| Cells and RAM macros, full size | none | 258,803 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
+| Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +529 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata[1]`, through the unbuffered `rst_n` net, and +1,036 ps from a register or macro (a multiply product in mh_tone), 0 of 36,989 endpoints failing | `make synth` |
+| Netlist at 2 channels of 8 taps, `basic` against the reference model | passes one top-level test | passes on 139,657 cells with 12 fakeram_256x64, 30 beats compared, 0 slot variation | `make gate` |
 | Netlist reset from unknown state in Icarus | leaves reset with every control output known | after one reset cycle, all seven control outputs known in the first cycle after reset and in the 207 cycles checked after it, and an APB read in that first cycle completes | `make gate` |
 
 The ERLE figure is echo power over residual echo power, with the near-end noise
@@ -221,14 +221,14 @@ Synthesis by unit, at the slow corner before placement (`make synth`):
 
 | Unit | Cells | Macros | Worst slack | Worst slack from a register or macro |
 | --- | --- | --- | --- | --- |
-| mh_frame | 50,607 | 0 | +1,042 ps | +1,723 ps |
-| mh_mem | 6,151 | 32 | +1,104 ps | +1,839 ps |
+| mh_frame | 50,697 | 0 | +1,059 ps | +1,713 ps |
+| mh_mem | 6,151 | 32 | +1,082 ps | +1,839 ps |
 | mh_filt | 25,856 | 0 | +1,109 ps | +1,109 ps |
-| mh_norm | 37,950 | 0 | +1,005 ps | +1,255 ps |
-| mh_dtd | 14,958 | 1 | +1,007 ps | +1,513 ps |
-| mh_tone | 26,785 | 1 | +976 ps | +994 ps |
-| mh_nlp | 31,796 | 3 | +838 ps | +1,167 ps |
-| mh_regs | 60,049 | 0 | +1,072 ps | +1,474 ps |
+| mh_norm | 37,950 | 0 | +982 ps | +1,255 ps |
+| mh_dtd | 14,958 | 1 | +981 ps | +1,513 ps |
+| mh_tone | 27,110 | 1 | +951 ps | +1,036 ps |
+| mh_nlp | 36,032 | 3 | +761 ps | +1,193 ps |
+| mh_regs | 60,049 | 0 | +1,050 ps | +1,468 ps |
 
 Layout by unit on ASAP7 at 2.604 ns, corners WC and BC (`make pnr`). The whole
 block at 2 channels of 64 taps still has 131,089 cells, because its datapaths
@@ -249,23 +249,20 @@ size.
 ## Known issues
 
 This is not yet a release: mh_mem has not passed layout, mh_nlp has not been
-laid out or synthesized at full size since its comfort-noise change, and the
-items below are open.
+laid out since its comfort-noise change, and the items below are open.
 
 - The comfort-noise arithmetic now carries six fractional bits in `ps`, `bg`
   and the filter state and averages the level over blocks. This took mh_nlp
-  from 29,607 to 33,792 cells in the flow's synthesis step run on the unit
-  alone (`UNIT=mh_nlp` with `syn/config.mk`), and neither
-  `make synth` nor the layout of mh_nlp has been run again since, so their
-  figures above are from the earlier processor. Neither has `make gate`.
-  `slot_2000` was run again on the new processor and gave the figures above
-  unchanged. That unit synthesis also shows -155 ps at the slow corner on the
-  path from the `cfg_nlp_gate` input to `v_reg`, which had +22 ps before,
-  because the unit run gives every input half the period. The logic of that
-  path did not change. At the block level the input comes from registers in
-  mh_regs, but the next layout of mh_nlp uses the same input budget, so it is
-  expected to miss setup on that path unless the configuration is registered
-  inside mh_nlp.
+  from 31,796 to 36,032 cells in `make synth`, and the layout of mh_nlp has not
+  been run again since, so its row in the layout table is from the earlier
+  processor. The synthesis of mh_nlp alone in the layout flow (`UNIT=mh_nlp`
+  with `syn/config.mk`) shows -155 ps at the slow corner on the path from the
+  `cfg_nlp_gate` input to `v_reg`, which had +22 ps before, because the unit
+  run gives every input half the period. The logic of that path did not
+  change, and at the block level the input comes from registers in mh_regs,
+  where `make synth` finds no failing path. The next layout of mh_nlp uses the
+  same input budget, so it is expected to miss setup on that path unless the
+  configuration is registered inside mh_nlp.
 - `cng_level_low` passes with seed 1, the seed of the test list, with 0.67 dB
   to spare. Seeds 2 and 3, which are not in the list, gave -0.77 to +1.56 dB
   and -0.64 to +2.08 dB, so seed 3 misses the target by 0.08 dB in the
