@@ -1402,6 +1402,12 @@ started are finished. ``nlp_busy`` is one of the conditions of the engine's
 idle state, so every record and every refit ends within the frame in which it
 starts, and a restart never meets the processor's unfinished work.
 
+``mh_nlp`` registers its configuration buses (``cfg_nlp_enable`` and the NLP
+configuration) once before they reach the record datapath and the refit
+engine. The active configuration changes only at the end of T0, and the first
+record of a frame is taken at T0 + 2 or later, so every record and every refit
+uses the configuration that became active at the frame's strobe.
+
 Frame 0 is the frame that the first accepted strobe after reset starts, so the
 block of channel c first closes at its first record after accepted strobe
 c + 1.

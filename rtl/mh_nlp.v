@@ -197,6 +197,14 @@ module mh_nlp #(
   // Output registers
   reg                     sout_valid_reg;
 
+  // Configuration copies
+  reg  [    Channels-1:0] cfg_enable_reg;
+  reg  [            31:0] cfg_gate_reg;
+  reg  [            31:0] cfg_ramp_reg;
+  reg  [            15:0] cfg_qualify_reg;
+  reg  [             7:0] cfg_smooth_reg;
+  reg  [            15:0] cfg_seed_reg;
+
   // Step through a record
   // Calculation waits for the far-end flag, and the mix for the detector and
   // tone results, which can arrive in any order.
@@ -408,7 +416,7 @@ module mh_nlp #(
       .start_acf(block_acf),
       .start_count(block_count),
       .start_bg(block_bg),
-      .start_min_qualify(cfg_nlp_background[31:16]),
+      .start_min_qualify(cfg_qualify_reg),
       .start_shaped(shaped_reg[refit_channel_reg]),
       .busy(refit_busy),
       .done(refit_done),
@@ -496,13 +504,26 @@ module mh_nlp #(
       .rdata(ram_rdata)
   );
 
+  // Register the configuration
+  // The active configuration changes only at the end of T0 and no record is
+  // taken before T0+2, so every record sees the copy settled. The copy gives
+  // the configuration from mh_regs a whole cycle to the record datapath.
+  always @(posedge clk) begin
+    cfg_enable_reg  <= cfg_nlp_enable & ChannelMask;
+    cfg_gate_reg    <= cfg_nlp_gate;
+    cfg_ramp_reg    <= cfg_nlp_ramp;
+    cfg_qualify_reg <= cfg_nlp_background[31:16];
+    cfg_smooth_reg  <= cfg_nlp_background[7:0];
+    cfg_seed_reg    <= (cfg_nlp_cng[15:0] == 16'd0) ? 16'd1 : cfg_nlp_cng[15:0];
+  end
+
   // Load context words, or the initial context of a fresh channel
   assign load_valid = (state_reg == StLoad) && (step_reg != {StepW{1'b0}});
   assign load_word = step_reg[WordIdxW-1:0] - 1'b1;
   assign lfsr_seed = {
     {(LfsrW - 16 - ChW) {1'b0}},
     channel_reg,
-    (cfg_nlp_cng[15:0] == 16'd0) ? 16'd1 : cfg_nlp_cng[15:0]
+    cfg_seed_reg
   };
 
   always @(*) begin
@@ -545,10 +566,10 @@ module mh_nlp #(
       .double_talk(dt_reg),
       .erle(erle_reg),
       .nlp_off(off_reg),
-      .nlp_enable(cfg_nlp_enable[channel_reg]),
-      .cfg_nlp_gate(cfg_nlp_gate),
-      .cfg_nlp_ramp(cfg_nlp_ramp),
-      .cfg_smooth(cfg_nlp_background[7:0]),
+      .nlp_enable(cfg_enable_reg[channel_reg]),
+      .cfg_nlp_gate(cfg_gate_reg),
+      .cfg_nlp_ramp(cfg_ramp_reg),
+      .cfg_smooth(cfg_smooth_reg),
       .block_acf(block_acf),
       .block_count(block_count),
       .block_bg(block_bg),

@@ -42,7 +42,8 @@ module mh_nlp_sva #(
     input wire                        ram_we,
     input wire [          ADDR_W-1:0] ram_addr,
     input wire [`MH_NLP_WEIGHT_W-1:0] weight_v,
-    input wire [`MH_NLP_WEIGHT_W-1:0] weight_w
+    input wire [`MH_NLP_WEIGHT_W-1:0] weight_w,
+    input wire                        cfg_settled
 );
 
   localparam integer ChW = `MH_CH_W;
@@ -258,6 +259,11 @@ module mh_nlp_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (tone_done && !rec_taken) |-> (open_reg && !tone_seen_reg && !sout_seen_reg));
 
+  // The configuration copy matches the active configuration in every record
+  // and refit, so the copy delays nothing that the processor uses
+  a_cfg_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) (rec_taken || nlp_busy) |-> cfg_settled);
+
   // The engine is idle at every accepted strobe
   a_accept_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) frame_accept |-> !nlp_busy);
@@ -308,5 +314,10 @@ bind mh_nlp mh_nlp_sva #(
     .ram_we(ram_we),
     .ram_addr(ram_addr),
     .weight_v(u_path.v_reg),
-    .weight_w(u_path.w_reg)
+    .weight_w(u_path.w_reg),
+    .cfg_settled((cfg_enable_reg == (cfg_nlp_enable & ChannelMask)) &&
+        (cfg_gate_reg == cfg_nlp_gate) && (cfg_ramp_reg == cfg_nlp_ramp) &&
+        (cfg_qualify_reg == cfg_nlp_background[31:16]) &&
+        (cfg_smooth_reg == cfg_nlp_background[7:0]) &&
+        (cfg_seed_reg == ((cfg_nlp_cng[15:0] == 16'd0) ? 16'd1 : cfg_nlp_cng[15:0])))
 );
