@@ -1157,8 +1157,20 @@ module mh_filt_mem_tb #(
 
   int seed;
   int scale;
+  string test_name;
 
   initial begin
+    // Refuse a run that names no test or another one
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
+    if (test_name == "") begin
+      $display("TEST FAILED: no test named, give +TEST=filt_mem to mh_filt_mem_tb");
+      $fatal(1, "no test named");
+    end else if (test_name != "filt_mem") begin
+      $display("TEST %s FAILED: no such test in mh_filt_mem_tb, which runs filt_mem only",
+               test_name);
+      $fatal(1, "unknown test");
+    end
+
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     hold_fields = $test$plusargs("hold_fields");
     drive_state = 32'h9e37_79b9 ^ seed;

@@ -112,6 +112,7 @@ module mh_nlp_refit_tb;
   // Run state
   longint cycle;
   int seed;
+  string test_name;
   int error_count;
   string first_error;
   longint unsigned rng_state;
@@ -1049,6 +1050,16 @@ module mh_nlp_refit_tb;
   endtask
 
   initial begin
+    // Refuse a run that names no test or another one
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
+    if (test_name == "") begin
+      $display("TEST FAILED: no test named, give +TEST=refit to mh_nlp_refit_tb");
+      $fatal(1, "no test named");
+    end else if (test_name != "refit") begin
+      $display("TEST %s FAILED: no such test in mh_nlp_refit_tb, which runs refit only", test_name);
+      $fatal(1, "unknown test");
+    end
+
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 64'h9e37_79b9_7f4a_7c15 ^ longint'(seed);
     void'(draw());
