@@ -636,9 +636,9 @@ RTL and runs the test named in its row. These are deliberate faults that
 never enter the product. A mutant is killed when its test fails or the
 testbench's cycle watchdog ends it. A run that only the wall-clock limit
 ends counts as a survivor. A build error is not a kill. ``make mutants``
-reports a row that does not build, or whose line is gone, as leaving the
-table, and the row stays in the file as a record. A mutant that no test can
-kill is proved equivalent with eqy instead, from a script in ``dv/mutants``
+reports a row that does not build, or whose line is gone, as not run and
+not counted, and the row stays in the table as a record. A mutant that no
+test can kill is proved equivalent with eqy instead, from a script in ``dv/mutants``
 named after its row, and is then not simulated. At most two rows are waived,
 each with its reason in ``dv/mutants/waivers.txt``.
 

@@ -181,7 +181,7 @@ while read -r id verdict; do
   case $verdict in
     KILLED) echo "$id killed" ;;
     EQUIVALENT) echo "$id proved equivalent by eqy ($id.eqy)" ;;
-    GONE | NOBUILD) echo "$id $verdict (row leaves the table)" ;;
+    GONE | NOBUILD) echo "$id $verdict (not run and not counted, the row stays in the table)" ;;
     SURVIVED | HANG)
       if [ -n "$reason" ]; then
         echo "$id $verdict, waived: $reason"
