@@ -991,10 +991,9 @@ and ``make mutants`` runs with ``JOBS`` at half the cores, rounded up, because
 ``slot_2000`` holds one core for most of the test step.
 
 A test that fails for a known reason is listed in ``KNOWN_FAIL`` in the
-Makefile and among the known issues. At present the list holds
-``cng_level_low@nlpwide`` alone. Such a test still runs and its failing
-checks are still printed, on a line of known failures above the closing count,
-but it does not count as failed. The summary fails when such a test passes, so
+Makefile and among the known issues. The list is empty at present. Such a
+test still runs and its failing checks are still printed, on a line of known
+failures above the closing count, but it does not count as failed. The summary fails when such a test passes, so
 that the list stays current, and when it did not run.
 
 Corner cases
