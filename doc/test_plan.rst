@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified against one transaction-level reference model, written
+The block is checked against one transaction-level reference model, written
 from the specification without reference to the RTL. The model computes every
 channel's Sout, Rout, pass mode and statistics sample by sample, bit-exact. A
 transaction layer around it models the frame schedule, the slot table, the
@@ -486,7 +486,7 @@ Tests
        qualifying gaps, arbitrary lag sets, lags that put ``kq`` on both sides
        of the guard, and R[0] = 0 on an empty and on a filled average, with
        averages restarted at random, five reciprocal ready policies and resets
-       inside a refit. A six-order fit is done exactly 238 cycles after
+       inside a refit. A sixth-order fit is done exactly 238 cycles after
        ``start`` plus one cycle for every cycle in which a request waits, and
        no other refit takes longer. Fits on averages of whole signal blocks are
        held to a floating-point Levinson-Durbin (prediction error power within
@@ -560,14 +560,14 @@ Tests
      - mid
      - A 2100 Hz tone on Rin that reverses every 100 ms starts while comfort
        noise alone plays on a narrowband and a wideband channel, with
-       ``TONE_TIMING`` at REV_MIN 8, REV_MAX 12 and MIN_BLOCKS 8 and a RELEASE
-       of 64. ANSWER opens the gate, and the test fails unless the first valid
-       reversal comes while the residual weight is still below one, and the
-       log gives that weight for each channel. From ANSWER on the residual
-       weight rises by RELEASE in every sample, from the first disabled pass
-       the canceller weight falls by FADE, and the delivered Sout equals Sin
-       from the sample at which both ramps end and differs from it in at least
-       one sample before
+       ``TONE_TIMING`` at REV_MIN 8, REV_MAX 12 and MIN_BLOCKS 8 and the
+       RELEASE field of ``NLP_RAMP`` at 64. ANSWER opens the gate, and the
+       test fails unless the first valid reversal comes while the residual
+       weight is still below one, and the log gives that weight for each
+       channel. From ANSWER on the residual weight rises by RELEASE in every
+       sample, from the first disabled pass the canceller weight falls by
+       FADE, and the delivered Sout equals Sin from the sample at which both
+       ramps end and differs from it in at least one sample before
    * - ``cng_refit_timing``
      - mid
      - The first accepted refit of a narrowband and a wideband channel comes
@@ -575,9 +575,9 @@ Tests
        the next frame, and ``CH_STATE.CNG_FIT`` reads one from the frame after
    * - ``cng_tone_background``
      - mid
-     - A pure tone with a low floor as background, an ill-conditioned fit: the
-       comfort noise never reaches full scale and stays within 6 dB of the
-       background
+     - A pure tone with a low floor as background, which gives an
+       ill-conditioned fit. The comfort noise never reaches full scale and
+       stays within 6 dB of the background
    * - ``cng_restart``
      - mid
      - A narrowband and a wideband channel fit their background and then gate
@@ -921,8 +921,8 @@ listed just above. ``reset_in_t0`` alone reaches ``c_reset_in_t0``, because
 ``reset_mid_traffic`` resets in the cycle before T0.
 
 The remaining rows of the specification's table of requests that meet are
-covered by the event points: two beats for one entry are an overrun, and a
-slot that finds the output register full is a drop. Two rows describe
+covered by the event points, because two beats for one entry are an overrun
+and a slot that finds the output register full is a drop. Two rows describe
 requests that never meet in this design. Statistics updates and the snapshot
 never meet, and a clear request never arrives in the cycle in which the pass
 of its own channel starts or takes its mode. The invariant checker asserts both
