@@ -151,7 +151,7 @@ Second review
      - Covered by
    * - S1
      - Normalizing by E(n)/L lets a proportionate filter diverge on pulse-like
-       voiced speech: with seven pulses in the window a dominant tap is
+       voiced speech. With seven pulses in the window a dominant tap is
        corrected about 18 times over.
      - Serious
      - The step uses the true x'Gx, formed from E(n) and the pass sum of
