@@ -190,8 +190,8 @@ printed, and they stand in the known issues below.
 | Whole CI run | half an hour | Not met on two cores. 45.6 minutes and 90.7 CPU-minutes (5,277 s user, 168 s system) on cores 0 and 1 of an otherwise idle machine, with an empty HOME, 65 passed and 0 failed. Not timed on more cores. `slot_2000` took 554 s of CPU in it | `time taskset -c 0,1 bash .ci/run` |
 | Mutants | every row killed or proved | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 reported gone (its line was rewritten), of 31 rows | `make mutants` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
-| RTL line and branch coverage | 90% | 99.3% lines (795 of 801), 98.0% branches (923 of 942), over every test except `slot_2000`. The exclusions and their reasons are in the test plan | `make coverage` |
-| Cover points of the test plan | every point hit | 82 of 82 hit over the same runs | `make coverage` |
+| RTL line and branch coverage | 90% | 99.3% lines (795 of 801), 98.0% branches (923 of 942), over every test except `slot_2000` and the twelve runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
+| Cover points of the test plan | every point hit | 82 of 82 hit over every test except `slot_2000` | `make coverage` |
 | Cells and RAM macros, full size | none | 258,803 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
 | Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +529 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata[1]`, through the unbuffered `rst_n` net, and +1,036 ps from a register or macro (a multiply product in mh_tone), 0 of 36,989 endpoints failing | `make synth` |
 | Netlist at 2 channels of 8 taps, `basic` against the reference model | passes one top-level test | passes on 139,657 cells with 12 fakeram_256x64, 30 beats compared, 0 slot variation | `make gate` |
