@@ -141,7 +141,7 @@ needs Icarus Verilog.
 | `make mutants` | The mutant table, each mutant against its test or its eqy proof |
 | `make synth` | Full-size synthesis and slow-corner timing on ASAP7 (not in CI) |
 | `make pnr` | Layout of each unit on ASAP7, or of one with `UNIT=` and sizes (not in CI) |
-| `make gate` | Netlist at 2 channels of 8 taps: `basic` in Verilator and a reset test from X in Icarus (not in CI) |
+| `make gate` | `basic` in Verilator and a reset test from X in Icarus, both on the netlist at 2 channels of 8 taps (not in CI) |
 
 `make test` is the test command. Every build goes to `build/`. CI runs
 `.ci/run`, which installs the Python packages and runs `make lint elab`, then
@@ -161,7 +161,7 @@ printed, and they stand in the known issues below.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Slot variation over 2,000 frames of mixed traffic, shipped size | zero cycles of variation in any channel's output slot | 0 cycles over 169,886 delivered beats (535,027 compared, 324 dropped, 1,310 late) | `make test` (`slot_2000`) |
+| Slot variation over 2,000 frames of mixed traffic, shipped size | zero cycles of variation in any channel's output slot | 0 cycles over 169,886 delivered beats (324 dropped, 1,310 late). A valid output beat was compared with the model in 535,027 cycles of the two streams | `make test` (`slot_2000`) |
 | Output slot against the slot table, same run | exactly one frame plus a per-channel constant after the strobe | 0 cycles from the slot table `T0 + SLOT_FIRST + (2c + s) * SLOT_PITCH` on every delivered beat, each with the sample that the model places in that slot | `make test` (`slot_2000`) |
 | Frame load, 32 wideband channels | within 36,000 of the 48,000 cycles | 33,976 cycles in each of four frames, which is 32,768 cycles for the 65,536 tap updates and 1,208 of overhead | `make test` (`frame_load_wb`) |
 | ERLE after 1 s, white noise, sparse paths, ERL 6 to 20 dB, 10 to 40 ms delay, near-end noise 50 dB below the far end | at least 30 dB after 1 s of white-noise far end | 34.7 to 41.4 dB (lowest 10 ms window after 1 s, four channels). The conventional ratio of Sin power to error power, which the noise caps, averages 28.8 to 40.7 dB over the same windows | `make test` (`erle`) |
@@ -170,7 +170,7 @@ printed, and they stand in the known issues below.
 | Comfort-noise level over quiet and low-pass backgrounds, -80 to -40 dBm0, white or through a one-pole filter at 0.9 or 0.99, far-end spurts | within 2 dB of the measured near-end background | -1.23 to +1.33 dB over the 24 cases (12 narrowband and 12 wideband channels) | `make test` (`cng_level_low`) |
 | Comfort-noise shape, normalized lags 1 and 2 against the background | none (the test allows 0.1) | 0.079 largest difference | `make test` (`cng_level`) |
 | Refit end after the closing record | no more than 1,000 cycles (specification) | at most 249 cycles in the processor bench with the reciprocal timing of the block, within the 254 cycles that the specification derives. Under random reciprocal stalls the bench saw up to 259 | `make test` (`nlp`) |
-| Six-order refit from its start | 238 cycles plus one for each cycle that a request waits (specification) | exactly that on all 775 six-order fits of two seeds | `make test` (`refit`) |
+| Sixth-order refit from its start | 238 cycles plus one for each cycle that a request waits (specification) | exactly that on all 775 sixth-order fits of two seeds | `make test` (`refit`) |
 | Processor Sout after `rec_taken` | no later than 180 cycles (specification) | 130 cycles at most, with the other tail units answering at random within their budgets | `make test` (`nlp`) |
 | Channels enabled ahead of a 40 ms echo, ERL 6 dB, noise 50 dB below the far end | at least 30 dB after 1 s of white-noise far end | 37.7 and 37.7 dB lowest 10 ms window after 1 s, 30 dB first reached at 420 to 530 ms | `make test` (`dtd_fresh_delay`) |
 | The same with noise 30 dB below the far end | none (the test holds it to 30 dB) | 30.6 and 30.4 dB lowest window (mean 32.5 and 32.2 dB), 30 dB first reached at 540 and 700 ms | `make test` (`dtd_fresh_delay`) |
@@ -248,8 +248,8 @@ size.
 
 ## Known issues
 
-This is not yet a release: mh_mem has not passed layout, mh_nlp has not been
-laid out since its comfort-noise change, and the items below are open.
+This is not yet a release, because mh_mem has not passed layout, mh_nlp has
+not been laid out since its comfort-noise change, and the items below are open.
 
 - The comfort-noise arithmetic now carries six fractional bits in `ps`, `bg`
   and the filter state and averages the level over blocks. This took mh_nlp
@@ -274,7 +274,6 @@ laid out since its comfort-noise change, and the items below are open.
   of `B/4096`, so the scatter comes from `B` and from the measured powers,
   not from the filter arithmetic. No change that gives a margin on every
   seed has been found yet.
-
 - `make test` misses the ten-minute aim, because `slot_2000` alone takes 554 s
   of CPU on one thread after the builds. A profile of it puts 1.6% in
   Verilator's assertion-control query, which Verilator makes once per group of
