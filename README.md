@@ -153,9 +153,9 @@ doubles its 554 s of CPU, so it adds no coverage data. The twelve long runs of
 `COV_USER` run on binaries with cover points alone, because the other runs
 reach every line and branch that they reach (the test plan gives the
 comparison). The line-coverage binaries are compiled at -O1 and linked with
-link-time optimization. Tests listed in `KNOWN_FAIL`
-and cover points listed in `KNOWN_UNHIT` in the Makefile still run and are
-printed, and they stand in the known issues below.
+link-time optimization. Tests listed in `KNOWN_FAIL` and cover points listed in
+`KNOWN_UNHIT` in the Makefile still run and are printed, and they stand in the
+known issues below. Both lists are empty at present.
 
 ## Measured results
 
