@@ -279,8 +279,8 @@ not been laid out since its comfort-noise change, and the items below are open.
   Verilator's assertion-control query, which Verilator makes once per group of
   assertions. A build that profiles every statement puts about 18% in the
   bound checkers, spread over about 250 assertions, and most of the rest in
-  the RTL, where the per-cycle loops over
-  every channel in mh_regs, mh_norm, mh_dtd and mh_mem are the largest share.
+  the RTL, where the per-cycle loops over every channel in mh_regs, mh_norm,
+  mh_dtd and mh_mem are the largest share.
   Two Verilator threads cost about four times the CPU, so they are not used.
 - The whole CI run misses its half-hour aim on two cores, where it took 45.6
   minutes, because it needs 90.7 CPU-minutes. It has not been timed on more
