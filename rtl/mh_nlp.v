@@ -85,6 +85,14 @@ module mh_nlp #(
   localparam [PhaseW-1:0] PhaseLast = 79;
   localparam [Channels-1:0] ChannelMask = {Channels{1'b1}} >> (Channels - NUM_CHANNELS);
 
+  // Configuration fields
+  localparam integer SmoothW = 8;
+  localparam integer QualifyLsb = 16;
+  localparam integer QualifyW = 16;
+  localparam integer SeedW = 16;
+  localparam [31:0] ResetBackground = `MH_RESET_NLP_BACKGROUND;
+  localparam [31:0] ResetCng = `MH_RESET_NLP_CNG;
+
   // Record sequence
   localparam integer StateW = 3;
   localparam [StateW-1:0] StIdle = 3'd0;
@@ -201,9 +209,10 @@ module mh_nlp #(
   reg  [    Channels-1:0] cfg_enable_reg;
   reg  [            31:0] cfg_gate_reg;
   reg  [            31:0] cfg_ramp_reg;
-  reg  [            15:0] cfg_qualify_reg;
-  reg  [             7:0] cfg_smooth_reg;
-  reg  [            15:0] cfg_seed_reg;
+  reg  [    QualifyW-1:0] cfg_qualify_reg;
+  reg  [     SmoothW-1:0] cfg_smooth_reg;
+  reg  [       SeedW-1:0] cfg_seed_reg;
+  wire [       SeedW-1:0] cfg_seed;
 
   // Step through a record
   // Calculation waits for the far-end flag, and the mix for the detector and
@@ -508,23 +517,31 @@ module mh_nlp #(
   // The active configuration changes only at the end of T0 and no record is
   // taken before T0+2, so every record sees the copy settled. The copy gives
   // the configuration from mh_regs a whole cycle to the record datapath.
+  assign cfg_seed = (cfg_nlp_cng[SeedW-1:0] == {SeedW{1'b0}}) ? {{(SeedW - 1) {1'b0}}, 1'b1} :
+      cfg_nlp_cng[SeedW-1:0];
+
   always @(posedge clk) begin
-    cfg_enable_reg  <= cfg_nlp_enable & ChannelMask;
-    cfg_gate_reg    <= cfg_nlp_gate;
-    cfg_ramp_reg    <= cfg_nlp_ramp;
-    cfg_qualify_reg <= cfg_nlp_background[31:16];
-    cfg_smooth_reg  <= cfg_nlp_background[7:0];
-    cfg_seed_reg    <= (cfg_nlp_cng[15:0] == 16'd0) ? 16'd1 : cfg_nlp_cng[15:0];
+    if (!rst_n) begin
+      cfg_enable_reg  <= {Channels{1'b0}};
+      cfg_gate_reg    <= `MH_RESET_NLP_GATE;
+      cfg_ramp_reg    <= `MH_RESET_NLP_RAMP;
+      cfg_qualify_reg <= ResetBackground[QualifyLsb+:QualifyW];
+      cfg_smooth_reg  <= ResetBackground[SmoothW-1:0];
+      cfg_seed_reg    <= ResetCng[SeedW-1:0];
+    end else begin
+      cfg_enable_reg  <= cfg_nlp_enable & ChannelMask;
+      cfg_gate_reg    <= cfg_nlp_gate;
+      cfg_ramp_reg    <= cfg_nlp_ramp;
+      cfg_qualify_reg <= cfg_nlp_background[QualifyLsb+:QualifyW];
+      cfg_smooth_reg  <= cfg_nlp_background[SmoothW-1:0];
+      cfg_seed_reg    <= cfg_seed;
+    end
   end
 
   // Load context words, or the initial context of a fresh channel
   assign load_valid = (state_reg == StLoad) && (step_reg != {StepW{1'b0}});
-  assign load_word = step_reg[WordIdxW-1:0] - 1'b1;
-  assign lfsr_seed = {
-    {(LfsrW - 16 - ChW) {1'b0}},
-    channel_reg,
-    cfg_seed_reg
-  };
+  assign load_word  = step_reg[WordIdxW-1:0] - 1'b1;
+  assign lfsr_seed  = {{(LfsrW - SeedW - ChW) {1'b0}}, channel_reg, cfg_seed_reg};
 
   always @(*) begin
     load_data = ram_rdata;

@@ -43,7 +43,9 @@ module mh_nlp_sva #(
     input wire [          ADDR_W-1:0] ram_addr,
     input wire [`MH_NLP_WEIGHT_W-1:0] weight_v,
     input wire [`MH_NLP_WEIGHT_W-1:0] weight_w,
-    input wire                        cfg_settled
+    input wire                        cfg_settled,
+    input wire                        close_start,
+    input wire                        storing
 );
 
   localparam integer ChW = `MH_CH_W;
@@ -195,8 +197,10 @@ module mh_nlp_sva #(
       (nlp_stat_valid == sout_wr_valid) && (!nlp_stat_valid || (nlp_stat_channel == sout_wr_channel)));
 
   // Refit hand-over
+  // The start is gated with busy, so the check is on the closed block that
+  // asks for it, which would otherwise be cleared without a refit.
   a_start_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n) refit_start |-> !refit_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) close_start |-> !refit_busy);
 
   a_close_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) (rec_taken && close_now) |-> !nlp_busy);
@@ -268,6 +272,11 @@ module mh_nlp_sva #(
   a_accept_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) frame_accept |-> !nlp_busy);
 
+  // The store of a held fit runs outside nlp_busy, and the slot timer keeps the
+  // next strobe away from it
+  a_accept_not_storing :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_accept |-> !storing);
+
   // Nothing is accepted in reset
   a_reset_not_idle :
   assert property (@(posedge clk) !rst_n |-> !nlp_idle);
@@ -319,5 +328,7 @@ bind mh_nlp mh_nlp_sva #(
         (cfg_gate_reg == cfg_nlp_gate) && (cfg_ramp_reg == cfg_nlp_ramp) &&
         (cfg_qualify_reg == cfg_nlp_background[31:16]) &&
         (cfg_smooth_reg == cfg_nlp_background[7:0]) &&
-        (cfg_seed_reg == ((cfg_nlp_cng[15:0] == 16'd0) ? 16'd1 : cfg_nlp_cng[15:0])))
+        (cfg_seed_reg == ((cfg_nlp_cng[15:0] == 16'd0) ? 16'd1 : cfg_nlp_cng[15:0]))),
+    .close_start((state_reg == StLoad) && (step_reg == LoadStart) && close_reg),
+    .storing(state_reg == StStore)
 );

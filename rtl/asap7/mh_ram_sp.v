@@ -80,7 +80,7 @@ module mh_ram_sp #(
 
   // Hold the last read word in flops, because the macro output is not defined
   // after a write or an idle cycle.
-  reg [WIDTH-1:0] hold_reg;
+  reg  [WIDTH-1:0] hold_reg;
   wire [LineW-1:0] selected = row_rdata[row_reg];
 
   assign rdata = read_reg ? selected[WIDTH-1:0] : hold_reg;
