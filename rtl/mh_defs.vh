@@ -110,6 +110,17 @@
 // Identification
 `define MH_ID_VALUE 32'h4D48_4C43
 
+// Global register fields
+`define MH_CONFIG_CHANNELS_LSB 0
+`define MH_CONFIG_CHANNELS_W 8
+`define MH_CONFIG_TAPS_LOG2_LSB 8
+`define MH_CONFIG_TAPS_LOG2_W 4
+`define MH_STATUS_PENDING 0
+`define MH_STATUS_ENGINE_BUSY 1
+`define MH_FRAME_LOAD_W 16
+`define MH_MU_W 16
+`define MH_KA_W 16
+
 // Interrupt status bits
 `define MH_IRQ_W 11
 `define MH_IRQ_STROBE_ERR 0
@@ -142,6 +153,9 @@
 
 // Tail unit statistics
 `define MH_ERLE_W 32
+`define MH_DB_W 16
+`define MH_ERLE_ERLE_LSB 0
+`define MH_ERLE_ERL_LSB 16
 `define MH_NLP_STATE_W 2
 `define MH_NLP_STATE_GATE 0
 `define MH_NLP_STATE_FIT 1

@@ -30,7 +30,7 @@ module mh_nlp_path #(
     input wire                    rec_fit,
     input wire                    far,
     input wire                    double_talk,
-    input wire [            31:0] erle,
+    input wire [  `MH_ERLE_W-1:0] erle,
     input wire                    nlp_off,
     input wire                    nlp_enable,
     input wire [            31:0] cfg_nlp_gate,
@@ -72,6 +72,8 @@ module mh_nlp_path #(
   localparam integer ProdLowW = CoefW + OpLowW;
   localparam integer SquareW = 2 * SampleW - 1;
   localparam integer PowerShift = 6;
+  localparam integer LeakShift = 6;
+  localparam integer RiseShift = 12;
   localparam integer DiffW = PowerW + 1;
   localparam integer QualifyShift = 3;
   localparam integer ExcShift = 16;
@@ -83,8 +85,19 @@ module mh_nlp_path #(
   localparam integer FeedRoundW = FeedSumW - FeedShift;
   localparam integer NoiseSumW = FeedRoundW + 1;
   localparam integer RoundSumW = NoiseW + 1;
-  localparam integer MixW = 32;
-  localparam integer ThresholdW = 17;
+  localparam integer WeightFracW = 16;
+  localparam integer MixW = SampleW + WeightFracW;
+  localparam integer DbW = `MH_DB_W;
+  localparam integer ThresholdW = DbW + 1;
+
+  // Register fields
+  localparam integer FieldW = 16;
+  localparam integer ThresholdLsb = 0;
+  localparam integer FadeLsb = 16;
+  localparam integer AttackLsb = 0;
+  localparam integer ReleaseLsb = 16;
+  localparam integer ErleLsb = `MH_ERLE_ERLE_LSB;
+  localparam integer ErlLsb = `MH_ERLE_ERL_LSB;
 
   localparam [QuietW-1:0] QuietMax = {QuietW{1'b1}};
   localparam [QuietW-1:0] TapsWide = MAX_TAPS[QuietW-1:0];
@@ -97,7 +110,7 @@ module mh_nlp_path #(
   localparam [FeedLowW-1:0] FeedHalf = 30'd16384;
   localparam [ProdW-1:0] ExcitationHalf = 42'd32768;
   localparam [RoundSumW-1:0] NoiseHalf = 23'd32;
-  localparam [15:0] MixHalf = 16'h8000;
+  localparam [WeightFracW-1:0] MixHalf = 16'h8000;
   localparam signed [NoiseSumW-1:0] NoiseMax = 32'sd2097151;
   localparam signed [NoiseSumW-1:0] NoiseMin = -32'sd2097152;
   localparam signed [RoundSumW-NoiseFracW-1:0] SampleMax = 17'sd32767;
@@ -179,8 +192,8 @@ module mh_nlp_path #(
   reg fq_reg;
   reg q_reg;
   reg signed [DiffW-1:0] diff_reg;
-  // The background adds the shifted difference modulo 2^37, so its top bit
-  // is not needed.
+  // The background adds the shifted difference modulo 2^43 (PowerW bits).
+  // The sum lies between bg and ps, so the top bit is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   reg signed [DiffW-1:0] shifted_reg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -211,18 +224,23 @@ module mh_nlp_path #(
   wire signed [SampleW-1:0] e_value = rec_e;
   wire signed [SampleW-1:0] d_value = rec_d;
   wire [QuietW-1:0] taps = rec_wideband ? TapsWide : TapsNarrow;
-  wire [15:0] threshold = cfg_nlp_gate[15:0];
+  wire [FieldW-1:0] threshold = cfg_nlp_gate[ThresholdLsb+:FieldW];
+  wire [FieldW-1:0] fade_field = cfg_nlp_gate[FadeLsb+:FieldW];
+  wire [FieldW-1:0] attack_field = cfg_nlp_ramp[AttackLsb+:FieldW];
+  wire [FieldW-1:0] release_field = cfg_nlp_ramp[ReleaseLsb+:FieldW];
+  wire [DbW-1:0] erl_db = erle[ErlLsb+:DbW];
+  wire [DbW-1:0] erle_db = erle[ErleLsb+:DbW];
 
   // A zero step is taken as a whole step, which switches in one sample
-  wire [WeightW-1:0] fade = (cfg_nlp_gate[31:16] == 16'd0) ? WeightOne : {1'b0, cfg_nlp_gate[31:16]};
-  wire [WeightW-1:0] attack = (cfg_nlp_ramp[15:0] == 16'd0) ? WeightOne : {1'b0, cfg_nlp_ramp[15:0]};
-  wire [WeightW-1:0] release_step = (cfg_nlp_ramp[31:16] == 16'd0) ? WeightOne : {1'b0, cfg_nlp_ramp[31:16]};
+  wire [WeightW-1:0] fade = (fade_field == {FieldW{1'b0}}) ? WeightOne : {1'b0, fade_field};
+  wire [WeightW-1:0] attack = (attack_field == {FieldW{1'b0}}) ? WeightOne : {1'b0, attack_field};
+  wire [WeightW-1:0] release_step = (release_field == {FieldW{1'b0}}) ? WeightOne : {1'b0, release_field};
 
   // Decisions and sums
   wire signed [ThresholdW-1:0] loss = $signed(
-      {erle[31], erle[31:16]}
+      {erl_db[DbW-1], erl_db}
   ) + $signed(
-      {erle[15], erle[15:0]}
+      {erle_db[DbW-1], erle_db}
   );
   wire gate_now = on_reg && rec_fit && far && !double_talk && loss_ok_reg;
   wire [WeightW-1:0] v_start = rec_fresh ? (rec_disable ? {WeightW{1'b0}} : WeightOne) : v_reg;
@@ -360,7 +378,7 @@ module mh_nlp_path #(
       end else if (q_reg) begin
         bg_reg <= bg_reg + shifted_reg[PowerW-1:0];
       end else if (fq_reg) begin
-        bg_reg <= bg_reg + (bg_reg >> 12) + 1'b1;
+        bg_reg <= bg_reg + (bg_reg >> RiseShift) + 1'b1;
       end
       if (fq_reg && (seen_reg != SeenMax)) begin
         seen_reg <= seen_reg + 1'b1;
@@ -436,7 +454,7 @@ module mh_nlp_path #(
     if (calc_valid) begin
       case (step)
         CalcLeak: begin
-          ps_leak_reg <= ps_reg - (ps_reg >> 6);
+          ps_leak_reg <= ps_reg - (ps_reg >> LeakShift);
           ed_reg <= $signed({e_value[SampleW-1], e_value}) - $signed({d_value[SampleW-1], d_value});
         end
         CalcQuiet: begin
@@ -511,20 +529,20 @@ module mh_nlp_path #(
     if (mix_valid) begin
       case (step)
         MixLoss: begin
-          loss_ok_reg <= loss >= $signed({threshold[15], threshold});
+          loss_ok_reg <= loss >= $signed({threshold[FieldW-1], threshold});
           on_reg <= nlp_enable && !nlp_off && !rec_disable;
         end
         MixWeights: begin
           gate_reg <= gate_now;
         end
         MixResidual: begin
-          res_reg <= res_sum[MixW-1:16];
+          res_reg <= res_sum[MixW-1:WeightFracW];
         end
         MixDifference: begin
           rc_reg <= $signed({res_reg[SampleW-1], res_reg}) - $signed({cn_reg[SampleW-1], cn_reg});
         end
         MixOutput: begin
-          sout_reg <= sout_sum[MixW-1:16];
+          sout_reg <= sout_sum[MixW-1:WeightFracW];
         end
         default: begin
         end

@@ -23,26 +23,26 @@ module mh_regs #(
 
     output wire irq,
 
-    input wire                frame_accept,
-    input wire                frame_reject,
-    input wire                frame_load_valid,
-    input wire [        15:0] frame_load,
-    input wire                engine_busy,
-    input wire                underrun_valid,
-    input wire [        63:0] underrun_map,
-    input wire                unexpected_valid,
-    input wire                overrun_rin_valid,
-    input wire [`MH_CH_W-1:0] overrun_rin_channel,
-    input wire                overrun_sin_valid,
-    input wire [`MH_CH_W-1:0] overrun_sin_channel,
-    input wire                illegal_rin,
-    input wire                illegal_sin,
-    input wire                drop_sout_valid,
-    input wire [`MH_CH_W-1:0] drop_sout_channel,
-    input wire                drop_rout_valid,
-    input wire [`MH_CH_W-1:0] drop_rout_channel,
-    input wire                late_sout,
-    input wire                late_rout,
+    input wire                        frame_accept,
+    input wire                        frame_reject,
+    input wire                        frame_load_valid,
+    input wire [`MH_FRAME_LOAD_W-1:0] frame_load,
+    input wire                        engine_busy,
+    input wire                        underrun_valid,
+    input wire [                63:0] underrun_map,
+    input wire                        unexpected_valid,
+    input wire                        overrun_rin_valid,
+    input wire [        `MH_CH_W-1:0] overrun_rin_channel,
+    input wire                        overrun_sin_valid,
+    input wire [        `MH_CH_W-1:0] overrun_sin_channel,
+    input wire                        illegal_rin,
+    input wire                        illegal_sin,
+    input wire                        drop_sout_valid,
+    input wire [        `MH_CH_W-1:0] drop_sout_channel,
+    input wire                        drop_rout_valid,
+    input wire [        `MH_CH_W-1:0] drop_rout_channel,
+    input wire                        late_sout,
+    input wire                        late_rout,
 
     input wire                   stat_valid,
     input wire [   `MH_CH_W-1:0] stat_channel,
@@ -70,8 +70,8 @@ module mh_regs #(
     output wire [31:0] cfg_wideband,
     output wire [31:0] cfg_freeze,
     output wire [31:0] cfg_bypass,
-    output wire [15:0] cfg_mu,
-    output wire [15:0] cfg_ka,
+    output wire [`MH_MU_W-1:0] cfg_mu,
+    output wire [`MH_KA_W-1:0] cfg_ka,
     output wire [31:0] cfg_delta,
     output wire [31:0] cfg_eps,
     output wire [31:0] cfg_far_floor,
@@ -111,17 +111,23 @@ module mh_regs #(
   localparam integer CountW = `MH_COUNT_W;
   localparam integer GlobalW = 32;
   localparam integer EventW = $clog2(2 * MapW + 1);
+  localparam integer MuW = `MH_MU_W;
+  localparam integer KaW = `MH_KA_W;
+  localparam integer LoadW = `MH_FRAME_LOAD_W;
+  localparam integer ChannelsLsb = `MH_CONFIG_CHANNELS_LSB;
+  localparam integer ChannelsW = `MH_CONFIG_CHANNELS_W;
+  localparam integer TapsLog2Lsb = `MH_CONFIG_TAPS_LOG2_LSB;
+  localparam integer TapsLog2W = `MH_CONFIG_TAPS_LOG2_W;
 
   localparam [MapW-1:0] ChannelMask = {MapW{1'b1}} >> (MapW - NUM_CHANNELS);
   localparam [2*MapW-1:0] SampleMask = {(2 * MapW) {1'b1}} >> (2 * (MapW - NUM_CHANNELS));
   localparam integer TapsLog2 = $clog2(MAX_TAPS);
   localparam [`MH_CH_W:0] ChannelLimit = NUM_CHANNELS[`MH_CH_W:0];
   localparam [MapW-1:0] ChannelOne = {{(MapW - 1) {1'b0}}, 1'b1};
-  localparam [DataW-1:0] ConfigValue = {20'd0, TapsLog2[3:0], NUM_CHANNELS[7:0]};
 
   // Reset values
-  localparam [15:0] MuReset = 16'h4000;
-  localparam [15:0] KaReset = 16'h8000;
+  localparam [MuW-1:0] MuReset = 16'h4000;
+  localparam [KaW-1:0] KaReset = 16'h8000;
   localparam [31:0] DeltaReset = 32'h0001_0000;
   localparam [31:0] EpsReset = 32'h0000_2000;
   localparam [31:0] FarFloorReset = 32'h0000_2000;
@@ -145,8 +151,8 @@ module mh_regs #(
   reg [MapW-1:0] bypass_shadow_reg;
   reg [MapW-1:0] nlp_enable_shadow_reg;
   reg [MapW-1:0] tone_enable_shadow_reg;
-  reg [15:0] mu_shadow_reg;
-  reg [15:0] ka_shadow_reg;
+  reg [MuW-1:0] mu_shadow_reg;
+  reg [KaW-1:0] ka_shadow_reg;
   reg [31:0] delta_shadow_reg;
   reg [31:0] eps_shadow_reg;
   reg [31:0] far_floor_shadow_reg;
@@ -154,8 +160,8 @@ module mh_regs #(
   reg [MapW-1:0] wideband_active_reg;
   reg [MapW-1:0] freeze_active_reg;
   reg [MapW-1:0] bypass_active_reg;
-  reg [15:0] mu_active_reg;
-  reg [15:0] ka_active_reg;
+  reg [MuW-1:0] mu_active_reg;
+  reg [KaW-1:0] ka_active_reg;
   reg [31:0] delta_active_reg;
   reg [31:0] eps_active_reg;
   reg [31:0] far_floor_active_reg;
@@ -191,7 +197,7 @@ module mh_regs #(
   reg [EventW-1:0] diverge_frame_reg;
   reg answer_frame_reg;
   reg reversal_frame_reg;
-  reg [15:0] frame_load_reg;
+  reg [LoadW-1:0] frame_load_reg;
   wire [1:0] protocol_step;
   wire [2*MapW-1:0] underrun_samples;
 
@@ -276,8 +282,8 @@ module mh_regs #(
         `MH_REG_CH_BYPASS: bypass_shadow_reg <= s_apb_pwdata & ChannelMask;
         `MH_REG_CH_NLP_ENABLE: nlp_enable_shadow_reg <= s_apb_pwdata & ChannelMask;
         `MH_REG_CH_TONE_ENABLE: tone_enable_shadow_reg <= s_apb_pwdata & ChannelMask;
-        `MH_REG_MU: mu_shadow_reg <= s_apb_pwdata[15:0];
-        `MH_REG_ALPHA: ka_shadow_reg <= s_apb_pwdata[15:0];
+        `MH_REG_MU: mu_shadow_reg <= s_apb_pwdata[MuW-1:0];
+        `MH_REG_ALPHA: ka_shadow_reg <= s_apb_pwdata[KaW-1:0];
         `MH_REG_DELTA: delta_shadow_reg <= s_apb_pwdata;
         `MH_REG_EPS: eps_shadow_reg <= s_apb_pwdata;
         `MH_REG_FAR_FLOOR: far_floor_shadow_reg <= s_apb_pwdata;
@@ -461,7 +467,7 @@ module mh_regs #(
       late_rout_count_reg <= {GlobalW{1'b0}};
       epc_count_reg <= {GlobalW{1'b0}};
       diverge_count_reg <= {GlobalW{1'b0}};
-      frame_load_reg <= 16'd0;
+      frame_load_reg <= {LoadW{1'b0}};
     end else begin
       frame_count_reg <= frame_count_reg + {{(GlobalW - 1) {1'b0}}, frame_accept};
       strobe_err_count_reg <= strobe_err_count_reg + {{(GlobalW - 1) {1'b0}}, frame_reject};
@@ -586,12 +592,18 @@ module mh_regs #(
       end else begin
         case (addr_byte)
           `MH_REG_ID: read_data = `MH_ID_VALUE;
-          `MH_REG_CONFIG: read_data = ConfigValue;
-          `MH_REG_STATUS: read_data = {30'd0, engine_busy, pending_reg};
+          `MH_REG_CONFIG: begin
+            read_data[ChannelsLsb+:ChannelsW] = NUM_CHANNELS[ChannelsW-1:0];
+            read_data[TapsLog2Lsb+:TapsLog2W] = TapsLog2[TapsLog2W-1:0];
+          end
+          `MH_REG_STATUS: begin
+            read_data[`MH_STATUS_PENDING] = pending_reg;
+            read_data[`MH_STATUS_ENGINE_BUSY] = engine_busy;
+          end
           `MH_REG_IRQ_STATUS: read_data = {{(DataW - `MH_IRQ_W) {1'b0}}, irq_status_reg};
           `MH_REG_IRQ_ENABLE: read_data = {{(DataW - `MH_IRQ_W) {1'b0}}, irq_enable_reg};
           `MH_REG_FRAME_COUNT: read_data = frame_count_reg;
-          `MH_REG_FRAME_LOAD: read_data = {16'd0, frame_load_reg};
+          `MH_REG_FRAME_LOAD: read_data = {{(DataW - LoadW) {1'b0}}, frame_load_reg};
           `MH_REG_STROBE_ERR_COUNT: read_data = strobe_err_count_reg;
           `MH_REG_PROTOCOL_COUNT: read_data = protocol_count_reg;
           `MH_REG_LATE_SOUT_COUNT: read_data = late_sout_count_reg;
@@ -608,8 +620,8 @@ module mh_regs #(
           `MH_REG_CH_NLP_ENABLE: read_data = nlp_enable_shadow_reg;
           `MH_REG_CH_TONE_ENABLE: read_data = tone_enable_shadow_reg;
           `MH_REG_CH_CLEAR: read_data = clear_request_reg;
-          `MH_REG_MU: read_data = {16'd0, mu_shadow_reg};
-          `MH_REG_ALPHA: read_data = {16'd0, ka_shadow_reg};
+          `MH_REG_MU: read_data = {{(DataW - MuW) {1'b0}}, mu_shadow_reg};
+          `MH_REG_ALPHA: read_data = {{(DataW - KaW) {1'b0}}, ka_shadow_reg};
           `MH_REG_DELTA: read_data = delta_shadow_reg;
           `MH_REG_EPS: read_data = eps_shadow_reg;
           `MH_REG_FAR_FLOOR: read_data = far_floor_shadow_reg;
