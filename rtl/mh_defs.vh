@@ -220,4 +220,21 @@
 `define MH_TONE_STEP_W 6
 `define MH_TONE_WORD_W 48
 
+// Tone register fields
+`define MH_TONE_FIELD_W 16
+`define MH_TONE_COUNT_W 8
+`define MH_TONE_NB_LSB 0
+`define MH_TONE_WB_LSB 16
+`define MH_TONE_BLOCK_NB_LSB 0
+`define MH_TONE_BLOCK_WB_LSB 8
+`define MH_TONE_LEVEL_ABS_LSB 0
+`define MH_TONE_LEVEL_REL_LSB 16
+`define MH_TONE_TIMING_MIN_BLOCKS_LSB 0
+`define MH_TONE_TIMING_REV_MIN_LSB 8
+`define MH_TONE_TIMING_REV_MAX_LSB 16
+`define MH_TONE_ROT_COS_LSB 0
+`define MH_TONE_ROT_SIN_LSB 16
+`define MH_TONE_RELEASE_LSB 0
+`define MH_TONE_RELEASE_W 16
+
 `endif

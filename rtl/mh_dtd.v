@@ -67,6 +67,9 @@ module mh_dtd #(
   localparam integer TrainedW = 8;
   localparam integer DbFracW = 8;
   localparam integer HighLsb = 16;
+  localparam integer DbW = `MH_DB_W;
+  localparam integer ErleLsb = `MH_ERLE_ERLE_LSB;
+  localparam integer ErlLsb = `MH_ERLE_ERL_LSB;
 
   // Multiplier widths
   localparam integer MulW = MantW + 1;
@@ -709,7 +712,8 @@ module mh_dtd #(
       diverge_pulse_reg <= (step_reg == StepFlags) && commit && diverge_reg;
       if (step_reg == StepFlags) begin
         stat_channel_reg <= channel_reg;
-        stat_erle_reg    <= {erl, erle};
+        stat_erle_reg[ErleLsb+:DbW] <= erle;
+        stat_erle_reg[ErlLsb+:DbW] <= erl;
       end
     end
   end

@@ -11,8 +11,8 @@ module mh_dtd_db #(
     input  wire       [2*`MH_DTD_MANT_W+1:0] product,
     output reg signed [    `MH_DTD_MANT_W:0] operand_a,
     output reg signed [    `MH_DTD_MANT_W:0] operand_b,
-    output wire       [                15:0] erle,
-    output wire       [                15:0] erl
+    output wire       [        `MH_DB_W-1:0] erle,
+    output wire       [        `MH_DB_W-1:0] erl
 );
 
   localparam integer StepW = STEP_W;

@@ -12,8 +12,8 @@ module mh_norm #(
     input  wire [                31:0] chan_clear,
     input  wire [                31:0] cfg_freeze,
     input  wire [                31:0] cfg_bypass,
-    input  wire [                15:0] cfg_mu,
-    input  wire [                15:0] cfg_ka,
+    input  wire [        `MH_MU_W-1:0] cfg_mu,
+    input  wire [        `MH_KA_W-1:0] cfg_ka,
     input  wire [                31:0] cfg_delta,
     input  wire [                31:0] cfg_eps,
     input  wire [                31:0] cfg_far_floor,
@@ -78,7 +78,7 @@ module mh_norm #(
   localparam integer MantW = `MH_RECIP_MANT_W;
   localparam integer ExpW = `MH_RECIP_EXP_W;
   localparam integer StatW = 32;
-  localparam integer MuW = 16;
+  localparam integer MuW = `MH_MU_W;
   localparam [Channels-1:0] ChannelMask = {Channels{1'b1}} >> (Channels - NUM_CHANNELS);
   localparam [ShiftW-1:0] ShiftRestart = {ShiftW{1'b1}};
   localparam TagStep = 1'b0;

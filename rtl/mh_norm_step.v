@@ -15,8 +15,8 @@ module mh_norm_step #(
     input  wire [        `MH_L1_W-1:0] rec_l1,
     input  wire [  `MH_WEIGHTED_W-1:0] rec_weighted,
     input  wire [    `MH_ENERGY_W-1:0] energy_old,
-    input  wire [                15:0] cfg_mu,
-    input  wire [                15:0] cfg_ka,
+    input  wire [        `MH_MU_W-1:0] cfg_mu,
+    input  wire [        `MH_KA_W-1:0] cfg_ka,
     input  wire [                31:0] cfg_delta,
     input  wire [                31:0] cfg_eps,
     input  wire [                31:0] cfg_far_floor,
@@ -46,7 +46,8 @@ module mh_norm_step #(
   localparam integer AW = `MH_STEP_A_W;
   localparam integer BW = `MH_STEP_B_W;
   localparam integer ShiftW = `MH_SHIFT_W;
-  localparam integer ConfigW = 16;
+  localparam integer MuW = `MH_MU_W;
+  localparam integer KaW = `MH_KA_W;
   localparam integer WideW = 32;
   localparam integer PowerW = 32;
   localparam integer LgMax = $clog2(MAX_TAPS);
@@ -59,15 +60,15 @@ module mh_norm_step #(
   localparam integer SquareW = 2 * SampleW - 1;
   localparam integer EnergySplit = 24;
   localparam integer EnergyHighW = EnergyW - EnergySplit;
-  localparam integer ProdLowW = ConfigW + EnergySplit;
-  localparam integer ProdHighW = ConfigW + EnergyHighW;
+  localparam integer ProdLowW = KaW + EnergySplit;
+  localparam integer ProdHighW = KaW + EnergyHighW;
   localparam integer KaEnergyW = ProdHighW + 1;
   localparam integer KaEnergyFullW = KaEnergyW + EnergySplit;
 
   // Normalization terms
   localparam integer TermW = 48;
   localparam integer D1W = L1W + 1;
-  localparam integer KbW = ConfigW + 1;
+  localparam integer KbW = KaW + 1;
   localparam integer LeadW = 6;
   localparam integer AmountW = 7;
   localparam integer ValueW = 32;
@@ -136,8 +137,8 @@ module mh_norm_step #(
   reg        [            L1W-1:0] l1_reg;
   reg        [      WeightedW-1:0] weighted_reg;
   reg        [        EnergyW-1:0] energy_old_reg;
-  reg        [        ConfigW-1:0] mu_reg;
-  reg        [        ConfigW-1:0] ka_reg;
+  reg        [            MuW-1:0] mu_reg;
+  reg        [            KaW-1:0] ka_reg;
   reg        [          WideW-1:0] delta_reg;
   reg        [          WideW-1:0] eps_reg;
   reg        [          WideW-1:0] floor_reg;
@@ -338,7 +339,7 @@ module mh_norm_step #(
         mul_b_next = oldest_abs_reg;
       end
       StepAddRin: begin
-        mul_a_next = {{(MulAW - ConfigW) {1'b0}}, ka_reg};
+        mul_a_next = {{(MulAW - KaW) {1'b0}}, ka_reg};
         mul_b_next = mu_reg;
       end
       StepSubOld: begin
@@ -425,8 +426,8 @@ module mh_norm_step #(
   // The 57-bit product is taken as two partial products so that no stage
   // adds more than 34 bits.
   assign ka_energy_full = {ka_energy_reg, prod_low_reg[EnergySplit-1:0]};
-  assign term1_full = wideband_reg ? (ka_energy_full >> (ConfigW + LgMax)) :
-      (ka_energy_full >> (ConfigW + LgMax - 1));
+  assign term1_full = wideband_reg ? (ka_energy_full >> (KaW + LgMax)) :
+      (ka_energy_full >> (KaW + LgMax - 1));
 
   always @(posedge clk) begin
     if (step_reg == StepMuKa) begin

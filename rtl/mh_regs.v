@@ -23,26 +23,26 @@ module mh_regs #(
 
     output wire irq,
 
-    input wire                        frame_accept,
-    input wire                        frame_reject,
-    input wire                        frame_load_valid,
-    input wire [`MH_FRAME_LOAD_W-1:0] frame_load,
-    input wire                        engine_busy,
-    input wire                        underrun_valid,
-    input wire [                63:0] underrun_map,
-    input wire                        unexpected_valid,
-    input wire                        overrun_rin_valid,
-    input wire [        `MH_CH_W-1:0] overrun_rin_channel,
-    input wire                        overrun_sin_valid,
-    input wire [        `MH_CH_W-1:0] overrun_sin_channel,
-    input wire                        illegal_rin,
-    input wire                        illegal_sin,
-    input wire                        drop_sout_valid,
-    input wire [        `MH_CH_W-1:0] drop_sout_channel,
-    input wire                        drop_rout_valid,
-    input wire [        `MH_CH_W-1:0] drop_rout_channel,
-    input wire                        late_sout,
-    input wire                        late_rout,
+    input wire                          frame_accept,
+    input wire                          frame_reject,
+    input wire                          frame_load_valid,
+    input wire [  `MH_FRAME_LOAD_W-1:0] frame_load,
+    input wire                          engine_busy,
+    input wire                          underrun_valid,
+    input wire [2*`MH_MAX_CHANNELS-1:0] underrun_map,
+    input wire                          unexpected_valid,
+    input wire                          overrun_rin_valid,
+    input wire [          `MH_CH_W-1:0] overrun_rin_channel,
+    input wire                          overrun_sin_valid,
+    input wire [          `MH_CH_W-1:0] overrun_sin_channel,
+    input wire                          illegal_rin,
+    input wire                          illegal_sin,
+    input wire                          drop_sout_valid,
+    input wire [          `MH_CH_W-1:0] drop_sout_channel,
+    input wire                          drop_rout_valid,
+    input wire [          `MH_CH_W-1:0] drop_rout_channel,
+    input wire                          late_sout,
+    input wire                          late_rout,
 
     input wire                   stat_valid,
     input wire [   `MH_CH_W-1:0] stat_channel,
@@ -118,6 +118,9 @@ module mh_regs #(
   localparam integer ChannelsW = `MH_CONFIG_CHANNELS_W;
   localparam integer TapsLog2Lsb = `MH_CONFIG_TAPS_LOG2_LSB;
   localparam integer TapsLog2W = `MH_CONFIG_TAPS_LOG2_W;
+  localparam integer BlockW = 2;
+  localparam [`MH_APB_ADDR_W-1:0] ChannelBase = `MH_REG_CH_BASE;
+  localparam [BlockW-1:0] ChannelBlock = ChannelBase[`MH_APB_ADDR_W-1-:BlockW];
 
   localparam [MapW-1:0] ChannelMask = {MapW{1'b1}} >> (MapW - NUM_CHANNELS);
   localparam [2*MapW-1:0] SampleMask = {(2 * MapW) {1'b1}} >> (2 * (MapW - NUM_CHANNELS));
@@ -236,7 +239,7 @@ module mh_regs #(
   end
 
   assign addr_byte = {addr_reg, 2'b00};
-  assign channel_block = addr_reg[WordW-1:WordW-2] == 2'b01;
+  assign channel_block = addr_reg[WordW-1-:BlockW] == ChannelBlock;
   assign addr_channel = addr_reg[OffsetW+`MH_CH_W-1:OffsetW];
   assign addr_offset = {{(`MH_APB_ADDR_W - OffsetW - 2) {1'b0}}, addr_reg[OffsetW-1:0], 2'b00};
 

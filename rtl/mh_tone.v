@@ -5,32 +5,32 @@
 module mh_tone #(
     parameter integer NUM_CHANNELS = 32
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire [            31:0] chan_restart,
-    input  wire                    rec_taken,
-    input  wire [    `MH_CH_W-1:0] rec_channel,
-    input  wire                    rec_wideband,
-    input  wire [`MH_SAMPLE_W-1:0] rec_rin,
-    input  wire [`MH_SAMPLE_W-1:0] rec_sin,
-    input  wire [            31:0] cfg_tone_enable,
-    input  wire [            31:0] cfg_tone_coef,
-    input  wire [            31:0] cfg_tone_block,
-    input  wire [            31:0] cfg_tone_level,
-    input  wire [            31:0] cfg_tone_timing,
-    input  wire [            31:0] cfg_tone_rot_nb,
-    input  wire [            31:0] cfg_tone_rot_wb,
-    input  wire [            31:0] cfg_tone_release,
-    input  wire [            31:0] cfg_tone_sine,
-    output wire                    tone_idle,
-    output wire                    tone_done,
-    output wire [            31:0] tone_disable,
-    output wire [            31:0] tone_nlp_off,
-    output wire                    tone_answer,
-    output wire                    tone_reversal,
-    output wire                    tone_stat_valid,
-    output wire [    `MH_CH_W-1:0] tone_stat_channel,
-    output wire [             1:0] tone_stat_tone
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [                31:0] chan_restart,
+    input  wire                        rec_taken,
+    input  wire [        `MH_CH_W-1:0] rec_channel,
+    input  wire                        rec_wideband,
+    input  wire [    `MH_SAMPLE_W-1:0] rec_rin,
+    input  wire [    `MH_SAMPLE_W-1:0] rec_sin,
+    input  wire [                31:0] cfg_tone_enable,
+    input  wire [                31:0] cfg_tone_coef,
+    input  wire [                31:0] cfg_tone_block,
+    input  wire [                31:0] cfg_tone_level,
+    input  wire [                31:0] cfg_tone_timing,
+    input  wire [                31:0] cfg_tone_rot_nb,
+    input  wire [                31:0] cfg_tone_rot_wb,
+    input  wire [                31:0] cfg_tone_release,
+    input  wire [                31:0] cfg_tone_sine,
+    output wire                        tone_idle,
+    output wire                        tone_done,
+    output wire [                31:0] tone_disable,
+    output wire [                31:0] tone_nlp_off,
+    output wire                        tone_answer,
+    output wire                        tone_reversal,
+    output wire                        tone_stat_valid,
+    output wire [        `MH_CH_W-1:0] tone_stat_channel,
+    output wire [`MH_TONE_STATE_W-1:0] tone_stat_tone
 );
 
   localparam integer Channels = `MH_MAX_CHANNELS;
@@ -41,12 +41,27 @@ module mh_tone #(
   localparam integer Depth = 8 * NUM_CHANNELS;
   localparam integer AddrW = $clog2(Depth);
   localparam integer WordIndexW = 3;
-  localparam integer FieldW = 16;
-  localparam integer CountW = 8;
-  localparam integer QuietW = 16;
+  localparam integer FieldW = `MH_TONE_FIELD_W;
+  localparam integer CountW = `MH_TONE_COUNT_W;
+  localparam integer QuietW = `MH_TONE_RELEASE_W;
+  localparam integer ToneW = `MH_TONE_STATE_W;
   localparam [Channels-1:0] ChannelMask = {Channels{1'b1}} >> (Channels - NUM_CHANNELS);
   localparam [CountW-1:0] BlockMin = 8'd2;
   localparam [QuietW-1:0] QuietMax = {QuietW{1'b1}};
+
+  // Register fields
+  localparam integer NbLsb = `MH_TONE_NB_LSB;
+  localparam integer WbLsb = `MH_TONE_WB_LSB;
+  localparam integer BlockNbLsb = `MH_TONE_BLOCK_NB_LSB;
+  localparam integer BlockWbLsb = `MH_TONE_BLOCK_WB_LSB;
+  localparam integer AbsLsb = `MH_TONE_LEVEL_ABS_LSB;
+  localparam integer RelLsb = `MH_TONE_LEVEL_REL_LSB;
+  localparam integer MinBlocksLsb = `MH_TONE_TIMING_MIN_BLOCKS_LSB;
+  localparam integer RevMinLsb = `MH_TONE_TIMING_REV_MIN_LSB;
+  localparam integer RevMaxLsb = `MH_TONE_TIMING_REV_MAX_LSB;
+  localparam integer CosLsb = `MH_TONE_ROT_COS_LSB;
+  localparam integer SinLsb = `MH_TONE_ROT_SIN_LSB;
+  localparam integer ReleaseLsb = `MH_TONE_RELEASE_LSB;
 
   // Sequence steps
   // Each step is a fixed cycle after rec_taken. The Goertzel paths key their
@@ -156,7 +171,8 @@ module mh_tone #(
   reg                          reversal_event_reg;
   reg                          stat_valid_reg;
   reg     [           ChW-1:0] stat_channel_reg;
-  reg     [               1:0] stat_tone_reg;
+  reg     [         ToneW-1:0] stat_tone_reg;
+  wire    [         ToneW-1:0] tone_flags;
 
   // Step through a record
   assign busy = (step_reg != StepIdle);
@@ -174,24 +190,25 @@ module mh_tone #(
   end
 
   // Select the configuration of the record's rate
-  assign block_field = rec_wideband ? cfg_tone_block[15:8] : cfg_tone_block[7:0];
-  assign release_field = cfg_tone_release[QuietW-1:0];
+  assign block_field = rec_wideband ? cfg_tone_block[BlockWbLsb+:CountW] :
+      cfg_tone_block[BlockNbLsb+:CountW];
+  assign release_field = cfg_tone_release[ReleaseLsb+:QuietW];
   assign rot_field = rec_wideband ? cfg_tone_rot_wb : cfg_tone_rot_nb;
 
   always @(posedge clk) begin
     if (rec_taken) begin
       rin_reg <= rec_rin;
       sin_reg <= rec_sin;
-      coef_reg <= rec_wideband ? cfg_tone_coef[31:16] : cfg_tone_coef[15:0];
-      sine_reg <= rec_wideband ? cfg_tone_sine[31:16] : cfg_tone_sine[15:0];
+      coef_reg <= rec_wideband ? cfg_tone_coef[WbLsb+:FieldW] : cfg_tone_coef[NbLsb+:FieldW];
+      sine_reg <= rec_wideband ? cfg_tone_sine[WbLsb+:FieldW] : cfg_tone_sine[NbLsb+:FieldW];
       block_reg <= (block_field < BlockMin) ? BlockMin : block_field;
-      level_abs_reg <= cfg_tone_level[15:0];
-      level_rel_reg <= cfg_tone_level[31:16];
-      rot_cos_reg <= rot_field[15:0];
-      rot_sin_reg <= rot_field[31:16];
-      min_blocks_reg <= cfg_tone_timing[7:0];
-      rev_min_reg <= cfg_tone_timing[15:8];
-      rev_max_reg <= cfg_tone_timing[23:16];
+      level_abs_reg <= cfg_tone_level[AbsLsb+:FieldW];
+      level_rel_reg <= cfg_tone_level[RelLsb+:FieldW];
+      rot_cos_reg <= rot_field[CosLsb+:FieldW];
+      rot_sin_reg <= rot_field[SinLsb+:FieldW];
+      min_blocks_reg <= cfg_tone_timing[MinBlocksLsb+:CountW];
+      rev_min_reg <= cfg_tone_timing[RevMinLsb+:CountW];
+      rev_max_reg <= cfg_tone_timing[RevMaxLsb+:CountW];
       release_reg    <= (release_field == {QuietW{1'b0}}) ? {{(QuietW - 1) {1'b0}}, 1'b1} : release_field;
     end
   end
@@ -411,6 +428,9 @@ module mh_tone #(
   end
 
   // Report the record
+  assign tone_flags[`MH_TONE_STATE_ANSWER]   = answer_next;
+  assign tone_flags[`MH_TONE_STATE_REVERSAL] = reversal_next;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       done_reg           <= 1'b0;
@@ -418,7 +438,7 @@ module mh_tone #(
       reversal_event_reg <= 1'b0;
       stat_valid_reg     <= 1'b0;
       stat_channel_reg   <= {ChW{1'b0}};
-      stat_tone_reg      <= 2'b00;
+      stat_tone_reg      <= {ToneW{1'b0}};
     end else begin
       done_reg           <= (step_reg == StepCombine);
       answer_event_reg   <= commit && !answer_old && answer_next;
@@ -426,7 +446,7 @@ module mh_tone #(
       stat_valid_reg     <= (step_reg == StepCombine);
       if (step_reg == StepCombine) begin
         stat_channel_reg <= channel_reg;
-        stat_tone_reg    <= killed ? 2'b00 : {reversal_next, answer_next};
+        stat_tone_reg    <= killed ? {ToneW{1'b0}} : tone_flags;
       end
     end
   end

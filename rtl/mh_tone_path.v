@@ -3,38 +3,38 @@
 `include "mh_defs.vh"
 
 module mh_tone_path (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire [`MH_TONE_STEP_W-1:0] step,
-    input  wire [`MH_TONE_WORD_W-1:0] context_word,
-    input  wire                       load_state,
-    input  wire                       load_energy,
-    input  wire                       load_phasor,
-    input  wire [   `MH_SAMPLE_W-1:0] sample,
-    input  wire [               15:0] coef,
-    input  wire [               15:0] sine,
-    input  wire [                7:0] block,
-    input  wire [               15:0] level_abs,
-    input  wire [               15:0] level_rel,
-    input  wire [               15:0] rot_cos,
-    input  wire [               15:0] rot_sin,
-    input  wire [                7:0] min_blocks,
-    input  wire [                7:0] rev_min,
-    input  wire [                7:0] rev_max,
-    input  wire                       block_end,
-    output wire [`MH_TONE_WORD_W-1:0] state_word,
-    output wire [`MH_TONE_WORD_W-1:0] energy_word,
-    output wire [`MH_TONE_WORD_W-1:0] phasor_word,
-    output wire                       signal,
-    output wire                       detected,
-    output wire                       reversed
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [ `MH_TONE_STEP_W-1:0] step,
+    input  wire [ `MH_TONE_WORD_W-1:0] context_word,
+    input  wire                        load_state,
+    input  wire                        load_energy,
+    input  wire                        load_phasor,
+    input  wire [    `MH_SAMPLE_W-1:0] sample,
+    input  wire [`MH_TONE_FIELD_W-1:0] coef,
+    input  wire [`MH_TONE_FIELD_W-1:0] sine,
+    input  wire [`MH_TONE_COUNT_W-1:0] block,
+    input  wire [`MH_TONE_FIELD_W-1:0] level_abs,
+    input  wire [`MH_TONE_FIELD_W-1:0] level_rel,
+    input  wire [`MH_TONE_FIELD_W-1:0] rot_cos,
+    input  wire [`MH_TONE_FIELD_W-1:0] rot_sin,
+    input  wire [`MH_TONE_COUNT_W-1:0] min_blocks,
+    input  wire [`MH_TONE_COUNT_W-1:0] rev_min,
+    input  wire [`MH_TONE_COUNT_W-1:0] rev_max,
+    input  wire                        block_end,
+    output wire [ `MH_TONE_WORD_W-1:0] state_word,
+    output wire [ `MH_TONE_WORD_W-1:0] energy_word,
+    output wire [ `MH_TONE_WORD_W-1:0] phasor_word,
+    output wire                        signal,
+    output wire                        detected,
+    output wire                        reversed
 );
 
   localparam integer StepW = `MH_TONE_STEP_W;
   localparam integer WordW = `MH_TONE_WORD_W;
   localparam integer SampleW = `MH_SAMPLE_W;
-  localparam integer FieldW = 16;
-  localparam integer CountW = 8;
+  localparam integer FieldW = `MH_TONE_FIELD_W;
+  localparam integer CountW = `MH_TONE_COUNT_W;
   localparam integer StateW = 24;
   localparam integer EnergyW = 38;
   localparam integer SquareW = 31;
@@ -71,12 +71,16 @@ module mh_tone_path (
   localparam integer LimitLowW = RelNW + EnergySplit;
   localparam integer LimitW = 62;
   localparam integer LimitUpperW = LimitW - EnergySplit;
-  localparam integer RelW = GainW + 3;
+  localparam integer RelShift = 3;
+  localparam integer RelW = GainW + RelShift;
   localparam integer RelSplit = 33;
   localparam integer FlipLowW = 34;
   localparam integer FlipW = 36;
   localparam integer LoudShift = 4;
   localparam integer PadPhasorW = WordW - 2 * FieldW - CountW;
+  localparam integer PadFieldW = StateW - FieldW;
+  localparam integer PadCountW = StateW - CountW;
+  localparam integer PadTurnW = StateW - TurnSplit;
 
   localparam [CountW-1:0] CountMax = {CountW{1'b1}};
   localparam [StateW-1:0] StateMax = {1'b0, {(StateW - 1) {1'b1}}};
@@ -329,8 +333,8 @@ module mh_tone_path (
     mul_b_next = {MulW{1'b0}};
     case (step)
       OpAbsN: begin
-        mul_a_next = unsigned_operand({8'd0, level_abs});
-        mul_b_next = unsigned_operand({16'd0, block});
+        mul_a_next = unsigned_operand({{PadFieldW{1'b0}}, level_abs});
+        mul_b_next = unsigned_operand({{PadCountW{1'b0}}, block});
       end
       OpRotCosCos: begin
         mul_a_next = signed_operand(rot_cos);
@@ -369,7 +373,7 @@ module mh_tone_path (
         mul_b_next = state_operand(s2_reg);
       end
       OpImag: begin
-        mul_a_next = unsigned_operand({8'd0, sine});
+        mul_a_next = unsigned_operand({{PadFieldW{1'b0}}, sine});
         mul_b_next = state_operand(s2_reg);
       end
       OpTurnRealCos: begin
@@ -397,12 +401,12 @@ module mh_tone_path (
         mul_b_next = unsigned_operand(cross_reg[CrossSplit-1:0]);
       end
       OpRelN: begin
-        mul_a_next = unsigned_operand({8'd0, level_rel});
-        mul_b_next = unsigned_operand({16'd0, block});
+        mul_a_next = unsigned_operand({{PadFieldW{1'b0}}, level_rel});
+        mul_b_next = unsigned_operand({{PadCountW{1'b0}}, block});
       end
       OpAbsNN: begin
         mul_a_next = unsigned_operand(abs_n_reg);
-        mul_b_next = unsigned_operand({16'd0, block});
+        mul_b_next = unsigned_operand({{PadCountW{1'b0}}, block});
       end
       OpLimitLow: begin
         mul_a_next = unsigned_operand(rel_n_reg);
@@ -416,11 +420,11 @@ module mh_tone_path (
       end
       OpFlipRealLow: begin
         mul_a_next = signed_operand(z_real_reg);
-        mul_b_next = unsigned_operand({8'd0, turn_real_reg[TurnSplit-1:0]});
+        mul_b_next = unsigned_operand({{PadTurnW{1'b0}}, turn_real_reg[TurnSplit-1:0]});
       end
       OpFlipImagLow: begin
         mul_a_next = signed_operand(z_imag_reg);
-        mul_b_next = unsigned_operand({8'd0, turn_imag_reg[TurnSplit-1:0]});
+        mul_b_next = unsigned_operand({{PadTurnW{1'b0}}, turn_imag_reg[TurnSplit-1:0]});
       end
       OpFlipRealHigh: begin
         mul_a_next = signed_operand(z_real_reg);
@@ -560,13 +564,13 @@ module mh_tone_path (
   // Assemble G and test the levels
   // 8G and REL * N * E are compared as two 33-bit halves in successive steps.
   assign gain_upper = high_reg + {{CrossSplit{low_reg[PartW-1]}}, low_reg[PartW-1:CrossSplit]};
-  assign rel_left = {gain_reg, 3'd0};
+  assign rel_left = {gain_reg, {RelShift{1'b0}}};
   assign rel_right = {{(RelW - LimitW) {1'b0}}, limit_reg};
   assign rel = rel_high_greater_reg || (rel_high_equal_reg && rel_low_at_least_reg);
 
   always @(posedge clk) begin
     if (step == StepLoud) begin
-      loud_reg <= energy_reg >= {{(EnergyW - AbsNW - LoudShift) {1'b0}}, abs_n_reg, 4'd0};
+      loud_reg <= energy_reg >= {{(EnergyW - AbsNW - LoudShift) {1'b0}}, abs_n_reg, {LoudShift{1'b0}}};
     end
     if (step == StepGain) begin
       gain_reg <= {gain_upper[GainUpperW-1:0], low_reg[CrossSplit-1:0]};
