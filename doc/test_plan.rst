@@ -301,7 +301,11 @@ Tests
        processor channel has such a stretch. It also fails when the run lacks
        double talk on a near-talker channel, a tone disable of the NLP or of
        the canceller, comfort noise alone in Sout, a long stall, a dropped
-       sample or a late handshake
+       sample or a late handshake. As in every run at the shipped size, the
+       testbench reads ``STATUS`` no earlier than T0 + 36,000 of every
+       accepted frame and ``FRAME_LOAD`` after it, and fails when the engine
+       is still busy or the frame's load is above the 36,000-cycle target. The
+       progress lines and the summary give the largest ``FRAME_LOAD`` seen
    * - ``erle``
      - erle
      - Two narrowband and two wideband channels at ERL 6 and 20 dB, with pure

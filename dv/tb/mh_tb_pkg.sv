@@ -16,6 +16,11 @@ package mh_tb_pkg;
   localparam int MaxErrorsShown = 10;
   localparam int HalfPeriod = 1;
 
+  // Shipped sizes and the frame load target at them
+  localparam int ShippedChannels = 32;
+  localparam int ShippedTaps = 1024;
+  localparam longint LoadTarget = 36000;
+
   // Stream indices of the input and output pairs
   localparam int Rin = 0;
   localparam int Sin = 1;
@@ -213,12 +218,14 @@ package mh_tb_pkg;
     bit     [31:0] rdata;
     bit            slverr;
     longint        done_cycle;
+    bit            side;
 
     function new(bit write, bit [11:0] addr, bit [31:0] wdata, longint target);
       this.write = write;
       this.addr = addr;
       this.wdata = wdata;
       this.target = target;
+      side = 1'b0;
       done = 1'b0;
       rdata = 0;
       slverr = 1'b0;
@@ -238,9 +245,15 @@ package mh_tb_pkg;
     bit [11:0] paddr;
     bit [31:0] pwdata;
 
+    // One transfer that completes in side_from or later, in a gap that no queued one needs
+    mh_tb_apb_op side;
+    longint side_from;
+
     function new(mh_tb_log log);
       this.log = log;
       current = null;
+      side = null;
+      side_from = -1;
       phase = ApbIdle;
       psel = 1'b0;
       penable = 1'b0;
@@ -285,6 +298,15 @@ package mh_tb_pkg;
               phase   = ApbSetup;
             end
           end
+
+          // Start the side transfer only if the queued one needs neither of its cycles
+          if (phase == ApbIdle && side != null && next_cycle + 1 >= side_from &&
+              (queue.size() == 0 || queue[0].target >= next_cycle + 3)) begin
+            current = side;
+            current.side = 1'b1;
+            side = null;
+            phase = ApbSetup;
+          end
         end
         default:  ;
       endcase
@@ -301,6 +323,108 @@ package mh_tb_pkg;
         pwrite = rng.chance(500);
         paddr  = 12'(rng.next());
         pwdata = rng.next();
+      end
+    endfunction
+  endclass
+
+  // Engine idle within the load target of every accepted frame at the shipped size. STATUS is
+  // read no earlier than T0 plus the target, so an idle engine there proves the bound, and the
+  // FRAME_LOAD read that follows it must then hold the load of that frame.
+  class mh_tb_load_check;
+    mh_tb_apb_master apb;
+    mh_tb_log log;
+    longint bound;
+    longint t0;
+    longint idle_cycle;
+    mh_tb_apb_op status_read;
+    mh_tb_apb_op load_read;
+    longint frames_checked;
+    longint frames_cut;
+    longint load_max;
+    longint load_max_t0;
+
+    function new(mh_tb_apb_master apb, mh_tb_log log, longint bound);
+      this.apb = apb;
+      this.log = log;
+      this.bound = bound;
+      t0 = -1;
+      idle_cycle = -1;
+      status_read = null;
+      load_read = null;
+      frames_checked = 0;
+      frames_cut = 0;
+      load_max = -1;
+      load_max_t0 = -1;
+    endfunction
+
+    function bit enabled();
+      return bound > 0;
+    endfunction
+
+    // Drop the frame that a reset cuts short
+    function void reset();
+      if (t0 >= 0) frames_cut++;
+      t0 = -1;
+      status_read = null;
+      load_read = null;
+      apb.side = null;
+    endfunction
+
+    // Queue the STATUS read of a newly accepted frame
+    function void accept(longint cycle);
+      if (!enabled()) return;
+      if (t0 >= 0) begin
+        log.error($sformatf("frame load from T0 %0d not read back before the next T0 %0d", t0,
+                            cycle));
+      end
+      t0 = cycle;
+      load_read = null;
+      status_read = new(1'b0, `MH_REG_STATUS, 0, -1);
+      apb.side = status_read;
+      apb.side_from = cycle + bound;
+    endfunction
+
+    // Judge STATUS, then FRAME_LOAD
+    function void completed(mh_tb_apb_op op);
+      longint load;
+      if (op == status_read) begin
+        status_read = null;
+        if (op.rdata[1]) begin
+          log.error($sformatf(
+                    "engine still busy at T0+%0d of the frame from T0 %0d, above the load target %0d",
+                    op.done_cycle - t0,
+                    t0,
+                    bound
+                    ));
+          frames_checked++;
+          t0 = -1;
+          return;
+        end
+        idle_cycle = op.done_cycle;
+        load_read = new(1'b0, `MH_REG_FRAME_LOAD, 0, -1);
+        apb.side = load_read;
+        apb.side_from = -1;
+      end else if (op == load_read) begin
+        load_read = null;
+        load = longint'(op.rdata[15:0]);
+        if (load > bound) begin
+          log.error($sformatf("FRAME_LOAD %0d of the frame from T0 %0d above the load target %0d",
+                              load, t0, bound));
+        end
+        if (load < 2 || t0 + load > idle_cycle) begin
+          log.error($sformatf(
+                    "FRAME_LOAD %0d of the frame from T0 %0d, but STATUS read idle at T0+%0d",
+                    load,
+                    t0,
+                    idle_cycle - t0
+                    ));
+        end
+        if (load > load_max) begin
+          load_max = load;
+          load_max_t0 = t0;
+        end
+        frames_checked++;
+        t0 = -1;
       end
     endfunction
   endclass
@@ -1542,6 +1666,7 @@ package mh_tb_pkg;
     mh_tb_frame frame;
     mh_tb_traffic traffic;
     mh_tb_apb_master apb;
+    mh_tb_load_check load_check;
     mh_tb_source source[2];
     mh_tb_sink sink[2];
     longint now;
@@ -1591,6 +1716,10 @@ package mh_tb_pkg;
       frame = new(num_channels, max_taps, slot_first, slot_pitch, regs, log);
       traffic = new(num_channels, rng, log);
       apb = new(log);
+
+      // Hold every mode mix to the all-wideband target, because that mix is the heaviest
+      load_check = new(apb, log, (num_channels == ShippedChannels && max_taps == ShippedTaps) ?
+                       LoadTarget : 0);
       for (int s = 0; s < 2; s++) begin
         source[s] = new();
         sink[s]   = new();
@@ -1632,7 +1761,7 @@ package mh_tb_pkg;
       longint slots;
       longint quiet;
       longint result;
-      if (num_channels == 32 && max_taps == 1024) return 48000;
+      if (num_channels == ShippedChannels && max_taps == ShippedTaps) return 48000;
       engine = 2 * num_channels * ((max_taps / 2 + 32 > 360) ? max_taps / 2 + 32 : 360) + 800;
       slots  = slot_first + (2 * num_channels - 1) * slot_pitch + 2;
       quiet  = 2 * (16 + 8 * num_channels) + 80 + 64;
@@ -1733,6 +1862,7 @@ package mh_tb_pkg;
         if (apb.queue[0].target < 0) consider(now);
         else consider(apb.queue[0].target - 2);
       end
+      if (apb.side != null) consider(apb.side_from - 2);
       if (wake_cycle >= now) consider(wake_cycle - 1);
 
       // The tick after a register change sets the irq expected from the next cycle on
@@ -1767,6 +1897,7 @@ package mh_tb_pkg;
       if (!ports.rst_n) begin
         regs.reset();
         frame.reset();
+        load_check.reset();
       end else begin
         regs.check_irq(ports.irq);
 
@@ -1787,12 +1918,17 @@ package mh_tb_pkg;
           end else begin
             finished.rdata = ports.prdata;
             void'(regs.check_read(finished.addr, ports.prdata, ports.pslverr));
-            reads_checked++;
+            if (!finished.side) reads_checked++;
           end
         end
 
         // Strobe registered in the previous cycle
-        if (ports.strobe_prev && ports.rst_prev) void'(frame.strobe(now));
+        if (ports.strobe_prev && ports.rst_prev) begin
+          if (frame.strobe(now)) load_check.accept(now);
+        end
+
+        // Judge a load read after the strobe, so that one open at the next T0 counts as missed
+        if (finished != null && finished.side) load_check.completed(finished);
 
         for (int s = 0; s < 2; s++) begin
           if (ports.in_valid[s] && ports.in_ready[s]) begin

@@ -12,11 +12,8 @@ package mh_tb_tests_pkg;
   import mh_tb_pkg::*;
 
   localparam bit [31:0] IrqAll = 32'h0000_07FF;
-  localparam int ShippedChannels = 32;
-  localparam int ShippedTaps = 1024;
   localparam int ShippedFirst = 64;
   localparam int ShippedPitch = 720;
-  localparam longint LoadTarget = 36000;
   localparam longint LoadBudget = 34770;
   localparam real ErleTarget = 30.0;
   localparam real ConvergedErle = 20.0;
@@ -436,6 +433,31 @@ package mh_tb_tests_pkg;
 
     // Common end checks
     virtual task finish();
+      longint pending;
+
+      // Wait for the load check of the last accepted frame
+      pending = env.load_check.t0;
+      if (pending >= 0) begin
+        wait_until(pending + env.load_check.bound);
+        while (env.load_check.t0 == pending) wait_cycles(2);
+      end
+      if (env.load_check.enabled()) begin
+        note($sformatf(
+             "frame load: %0d frames checked against %0d cycles, largest FRAME_LOAD %0d in the frame from T0 %0d, %0d frames cut by a reset",
+             env.load_check.frames_checked,
+             env.load_check.bound,
+             env.load_check.load_max,
+             env.load_check.load_max_t0,
+             env.load_check.frames_cut
+             ));
+        check(env.load_check.frames_checked + env.load_check.frames_cut ==
+              env.frame.frames_accepted, $sformatf(
+              "frame load checked in %0d of %0d accepted frames",
+              env.load_check.frames_checked,
+              env.frame.frames_accepted
+              ));
+      end
+
       note($sformatf(
            "%0d beats compared, %0d delivered, %0d dropped, %0d late, %0d reads, %0d writes",
            env.frame.beats_compared,
@@ -2736,10 +2758,11 @@ package mh_tb_tests_pkg;
         if (env.now < t0 + 1) wait_until(t0 + 1);
         if (f % 100 == 0) begin
           note($sformatf(
-               "frame %0d of %0d, slot variation so far %0d cycles, %0d frames with double talk, %0d and %0d tone disables, %0d gated samples",
+               "frame %0d of %0d, slot variation so far %0d cycles, largest FRAME_LOAD %0d, %0d frames with double talk, %0d and %0d tone disables, %0d gated samples",
                f,
                frames,
                env.frame.slot_variation(),
+               env.load_check.load_max,
                tally.talk_frames,
                tally.nlp_disables,
                tally.canceller_disables,

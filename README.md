@@ -161,7 +161,7 @@ printed, and they stand in the known issues below.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Slot variation over 2,000 frames of mixed traffic, shipped size | zero cycles of variation in any channel's output slot | 0 cycles over 169,886 delivered beats (535,027 compared, 324 dropped, 1,310 late) | `make test` (`slot_2000`) |
+| Slot variation over 2,000 frames of mixed traffic, shipped size | zero cycles of variation in any channel's output slot | 0 cycles over 169,886 delivered beats (534,939 compared, 324 dropped, 1,223 late) | `make test` (`slot_2000`) |
 | Output slot against the slot table, same run | exactly one frame plus a per-channel constant after the strobe | 0 cycles from the slot table `T0 + SLOT_FIRST + (2c + s) * SLOT_PITCH` on every delivered beat, each with the sample that the model places in that slot | `make test` (`slot_2000`) |
 | Frame load, 32 wideband channels | within 36,000 of the 48,000 cycles | 33,976 cycles in each of four frames, which is 32,768 cycles for the 65,536 tap updates and 1,208 of overhead | `make test` (`frame_load_wb`) |
 | ERLE after 1 s, white noise, sparse paths, ERL 6 to 20 dB, 10 to 40 ms delay, near-end noise 50 dB below the far end | at least 30 dB after 1 s of white-noise far end | 34.7 to 41.4 dB (lowest 10 ms window after 1 s, four channels). The conventional ratio of Sin power to error power, which the noise caps, averages 28.8 to 40.7 dB over the same windows | `make test` (`erle`) |
@@ -200,8 +200,8 @@ printed, and they stand in the known issues below.
 The ERLE figure is echo power over residual echo power, with the near-end noise
 removed as the specification defines it.
 
-The `slot_2000` run carried 652 missing samples, 360 duplicate beats, 565 swaps
-with unexpected entries, 588 input beats in T0-1 and 546 in T0, 10,856 register
+The `slot_2000` run carried 647 missing samples, 346 duplicate beats, 540 swaps
+with unexpected entries, 623 input beats in T0-1 and 602 in T0, 10,856 register
 reads (576 in T0-1, 615 in T0 and 571 just after) and 3,760 writes (407 in T0-1
 and 402 in T0). Every writable register was written, 21 to 341 times each, and
 the test fails if one is not. Among the writes were about 300 each of enable,
