@@ -31,7 +31,9 @@ First review
        eight taps for 300 frames and accounts for every Sout beat.
        ``frame_load_wb`` runs four frames of 32 wideband channels and holds
        ``FRAME_LOAD`` to the 36,000-cycle target, which bounds any wait for
-       the credit. The job-credit assertion is bound in every top-level run.
+       the credit. Every run at the shipped size holds each of its frames to
+       the same target, ``slot_2000`` over 2,001 frames of mixed traffic. The
+       job-credit assertion is bound in every top-level run.
    * - R2
      - RAM-held state after reset is garbage, so old coefficients and history
        leak into the first samples of a channel.
