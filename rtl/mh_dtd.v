@@ -52,13 +52,11 @@ module mh_dtd #(
   localparam integer LgW = `MH_DTD_LG_W;
   localparam integer WordW = `MH_DTD_WORD_W;
   localparam integer Words = `MH_DTD_WORDS;
-  localparam integer StatW = `MH_DTD_STAT_W;
   localparam integer FieldW = 16;
   localparam integer Depth = Words * NUM_CHANNELS;
   localparam integer AddrW = $clog2(Depth);
   localparam integer WordIndexW = 3;
   localparam integer ChAddrW = AddrW - WordIndexW;
-  localparam [Channels-1:0] ChannelMask = {Channels{1'b1}} >> (Channels - NUM_CHANNELS);
 
   // Configuration fields
   localparam integer NccShiftLsb = 16;
@@ -67,9 +65,6 @@ module mh_dtd #(
   localparam integer TrainedW = 8;
   localparam integer DbFracW = 8;
   localparam integer HighLsb = 16;
-  localparam integer DbW = `MH_DB_W;
-  localparam integer ErleLsb = `MH_ERLE_ERLE_LSB;
-  localparam integer ErlLsb = `MH_ERLE_ERL_LSB;
 
   // Multiplier widths
   localparam integer MulW = MantW + 1;
@@ -93,8 +88,6 @@ module mh_dtd #(
   localparam [WordIndexW-1:0] WordPes = 3'd5;
   localparam [WordIndexW-1:0] WordRuns = 3'd6;
 
-  integer                      channel;
-
   // Sequencer
   reg         [     StepW-1:0] step_reg;
   wire                         busy;
@@ -106,10 +99,7 @@ module mh_dtd #(
   wire        [WordIndexW-1:0] word;
 
   // Channel flags
-  reg         [  Channels-1:0] fresh_reg;
-  reg         [  Channels-1:0] dt_flag_reg;
-  reg         [  Channels-1:0] boost_flag_reg;
-  reg         [  Channels-1:0] fine_flag_reg;
+  wire        [  Channels-1:0] fresh;
 
   // Record and configuration
   reg         [       ChW-1:0] channel_reg;
@@ -216,15 +206,8 @@ module mh_dtd #(
   wire                         div_grow;
   wire signed [    FieldW+1:0] level_rise;
   wire                         rise_grow;
+  wire                         boost_now;
   wire                         fine_now;
-
-  // Outputs
-  reg                          done_reg;
-  reg                          stat_valid_reg;
-  reg         [       ChW-1:0] stat_channel_reg;
-  reg         [     StatW-1:0] stat_erle_reg;
-  reg                          epc_pulse_reg;
-  reg                          diverge_pulse_reg;
 
   // Magnitude of a sample, 2^15 for the most negative one
   function [SampleW-1:0] magnitude;
@@ -269,7 +252,7 @@ module mh_dtd #(
       max_abs_reg      <= rec_max_abs;
       missing_reg      <= rec_missing;
       mode_reg         <= rec_mode;
-      fresh_record_reg <= fresh_reg[rec_channel] || chan_restart[rec_channel];
+      fresh_record_reg <= fresh[rec_channel] || chan_restart[rec_channel];
       theta_reg        <= cfg_dtd_geigel[FieldW-1:0];
       hangover_reg     <= cfg_dtd_geigel[HighLsb+:FieldW];
       ncc_t2_reg       <= cfg_dtd_ncc[FieldW-1:0];
@@ -665,70 +648,42 @@ module mh_dtd #(
   end
 
   // Lower the step once the powers have settled and ERLE has stayed flat
-  assign fine_now = settled_reg && (flat_reg >= fine_time_reg);
+  assign fine_now  = settled_reg && (flat_reg >= fine_time_reg);
 
-  // Write the channel flags
-  // A restart in the same cycle wins, so the channel starts fresh.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fresh_reg      <= ChannelMask;
-      dt_flag_reg    <= {Channels{1'b0}};
-      boost_flag_reg <= {Channels{1'b0}};
-      fine_flag_reg  <= {Channels{1'b0}};
-    end else begin
-      for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin
-        if (chan_restart[channel]) begin
-          fresh_reg[channel]      <= 1'b1;
-          dt_flag_reg[channel]    <= 1'b0;
-          boost_flag_reg[channel] <= 1'b0;
-          fine_flag_reg[channel]  <= 1'b0;
-        end else if (commit && (channel_reg == channel[ChW-1:0])) begin
-          if (step_reg == StepFlags) begin
-            dt_flag_reg[channel]    <= dt_reg;
-            boost_flag_reg[channel] <= (boost_reg != {FieldW{1'b0}});
-            fine_flag_reg[channel]  <= fine_now;
-          end
-          if (step_reg == StepLast) begin
-            fresh_reg[channel] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
+  // Keep the flags of every channel and report the record
+  assign boost_now = (boost_reg != {FieldW{1'b0}});
 
-  // Pulse done, statistics and events
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      done_reg          <= 1'b0;
-      stat_valid_reg    <= 1'b0;
-      epc_pulse_reg     <= 1'b0;
-      diverge_pulse_reg <= 1'b0;
-      stat_channel_reg  <= {ChW{1'b0}};
-      stat_erle_reg     <= {StatW{1'b0}};
-    end else begin
-      done_reg          <= (step_reg == StepFlags);
-      stat_valid_reg    <= (step_reg == StepFlags);
-      epc_pulse_reg     <= (step_reg == StepFlags) && commit && epc_reg;
-      diverge_pulse_reg <= (step_reg == StepFlags) && commit && diverge_reg;
-      if (step_reg == StepFlags) begin
-        stat_channel_reg <= channel_reg;
-        stat_erle_reg[ErleLsb+:DbW] <= erle;
-        stat_erle_reg[ErlLsb+:DbW] <= erl;
-      end
-    end
-  end
+  mh_dtd_flags #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .STEP_W(StepW)
+  ) u_flags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chan_restart(chan_restart),
+      .step(step_reg),
+      .commit(commit),
+      .record_channel(channel_reg),
+      .record_dt(dt_reg),
+      .record_boost(boost_now),
+      .record_fine(fine_now),
+      .record_epc(epc_reg),
+      .record_diverge(diverge_reg),
+      .erle(erle),
+      .erl(erl),
+      .fresh(fresh),
+      .freeze(dtd_freeze),
+      .boost(dtd_boost),
+      .fine(dtd_fine),
+      .done(dtd_done),
+      .epc(dtd_epc),
+      .diverge(dtd_diverge),
+      .stat_valid(dtd_stat_valid),
+      .stat_channel(dtd_stat_channel),
+      .stat_erle(dtd_stat_erle)
+  );
 
   assign dtd_idle = rst_n && !busy;
-  assign dtd_done = done_reg;
-  assign dtd_freeze = dt_flag_reg & ChannelMask;
-  assign dtd_boost = boost_flag_reg & ChannelMask;
-  assign dtd_fine = fine_flag_reg & ChannelMask;
-  assign dtd_clear_valid = diverge_pulse_reg;
-  assign dtd_clear_channel = stat_channel_reg;
-  assign dtd_epc = epc_pulse_reg;
-  assign dtd_diverge = diverge_pulse_reg;
-  assign dtd_stat_valid = stat_valid_reg;
-  assign dtd_stat_channel = stat_channel_reg;
-  assign dtd_stat_erle = stat_erle_reg;
+  assign dtd_clear_valid = dtd_diverge;
+  assign dtd_clear_channel = dtd_stat_channel;
 
 endmodule

@@ -13,6 +13,7 @@ rtl/mh_dtd_mant.v
 rtl/mh_dtd_mul.v
 rtl/mh_dtd_ncc.v
 rtl/mh_dtd_db.v
+rtl/mh_dtd_flags.v
 rtl/mh_dtd.v
 rtl/mh_frame_in.v
 rtl/mh_frame_seq.v
