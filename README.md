@@ -300,11 +300,16 @@ not been laid out since its comfort-noise change, and the items below are open.
   were clocked up to 1.26 ns after the edge and 650 ps after its macros while
   the port budgets started at the ideal edge. The second measures every port
   budget from the clock at a flop of the unit and places the 32 macros in two
-  facing rows. Its best figures are +7.6 ps setup and +4.1 ps hold at WC after
-  global routing. Its detailed router left 5,356 violations after the first
+  facing rows. Its detailed router left 5,356 violations after the first
   iteration and grew past 12 GB, and the out-of-memory killer stopped it in
   the second, beside another router and a CI run, as it had stopped the two
-  earlier routes of this floorplan. No route of it has finished.
+  earlier routes of this floorplan. A third run of the same floorplan, with
+  no other router beside it, reached +15.1 ps setup at WC and +13.7 ps hold
+  at BC after global routing, its best figures so far. Its detailed router
+  peaked at 11.8 GB and left 5,618 violations after the first iteration and
+  2,737 after the second, most of them end-of-line keep-out and shorts on M2
+  to M4 around the macro pins, and it was stopped after 78 minutes so that
+  mh_nlp could be routed. No route of mh_mem has finished.
 - mh_norm passed once its route was run again alone from the global route of
   the earlier run, which the out-of-memory killer had stopped at 12 GB beside
   another router and a CI run. Its detailed router took 11 GB.
