@@ -713,21 +713,25 @@ from 300 s to 177 s of CPU, and ``cng_restart`` took the same run time on it as
 on the ``-O2`` binary, with the same coverage data.
 
 A long run goes into ``COV_USER`` only when every line and branch point that it
-reaches is also reached by a run that keeps its line data. This was checked
-over the coverage files of 61 runs, each made with line data, of the test list
-before ``cng_level_low`` was added and ``tone_detect`` took its offset tones.
-Merged in full, they gave 788 of 793 lines (99.4%), 913 of 932 branches (98.0%) and all
-82 cover points. Merged again with the runs of ``COV_USER`` cut down to their
-cover points, they gave the same figures, the same uncovered points and the
-same hit count for every cover-point entry of the merged file. ``dtd_epc`` and ``nlp_reversal`` are long
-runs as well but keep their line data. Among the runs that keep it, only
-``dtd_epc`` reaches the arm of the step choice in ``mh_norm`` that keeps the
-configured step while the boost is set, and only ``nlp_reversal`` reaches a
-tone block that ends without qualifying in ``mh_tone_path``. The cover points
-of ``tone_threshold`` came out with the same counts from both kinds of binary.
-The comparison has not been repeated since the comfort-noise change of
-``mh_nlp``. With it the merged figures of a normal run are 795 of 801 lines and
-923 of 942 branches.
+reaches is also reached by a run that keeps its line data. This was last
+checked on the test list and RTL in which ``mh_nlp`` registers its
+configuration inputs. ``make test COVERAGE=1 COV_USER=`` and ``make coverage
+COV_USER=`` gave each of the 62 runs other than ``slot_2000`` its line data,
+and a normal ``make test COVERAGE=1`` and ``make coverage`` ran in a second
+build folder. Both merges gave 796 of 802 lines (99.3%), 925 of 944 branches
+(98.0%) and all 82 cover points, and named the same 25 uncovered points. The
+two merged files hold the same 518 cover-point entries with the same hit count
+for each, and every run of ``COV_USER`` gave the same cover-point counts from
+both kinds of binary. The 50 runs that keep their line data in a normal run
+were also merged on their own from the first build folder. They reach every
+line and branch point that all 62 reach, with the same counts as the normal
+merge.
+
+``dtd_epc`` and ``nlp_reversal`` are long runs as well but keep their line
+data. Among the runs that keep it, only ``dtd_epc`` reaches the ``cond_else``
+arm at line 255 of ``mh_norm.v``. ``nlp_reversal`` no longer reaches a point of
+its own, because every line and branch point that it reaches is also reached by
+another run that keeps its line data.
 
 The check must be repeated when a test or the RTL changes in a way that could
 move a line or branch point into one of these runs alone. Run ``make test
