@@ -184,8 +184,8 @@ COV_PLAIN := slot_2000@ship
 
 # Long tests that run with their cover points alone under COVERAGE=1
 # Every line and branch point that they reach is reached by the other runs too, as the
-# test plan shows. dtd_epc and nlp_reversal keep their line data, because each of them
-# reaches a branch that the other runs with line data miss.
+# test plan shows. dtd_epc and nlp_reversal keep their line data, and dtd_epc reaches a
+# branch that the other runs with line data miss.
 COV_USER := erle@erle pulse_far_end@erle cng_level@erle dtd_fresh_delay@erle \
 	nlp_gating@mid cng_tone_background@mid clear_while_frozen@mid dtd_fine@mid \
 	tone_detect@mid tone_reject@mid tone_release@mid tone_threshold@mid
