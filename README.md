@@ -193,8 +193,8 @@ known issues below. Both lists are empty at present.
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
 | RTL line and branch coverage | 90% | 99.3% lines (795 of 801), 98.0% branches (923 of 942), over every test except `slot_2000` and the twelve runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
 | Cover points of the test plan | every point hit | 82 of 82 hit over every test except `slot_2000` | `make coverage` |
-| Cells and RAM macros, full size | none | 258,803 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
-| Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +529 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata[1]`, through the unbuffered `rst_n` net, and +1,036 ps from a register or macro (a multiply product in mh_tone), 0 of 36,989 endpoints failing | `make synth` |
+| Cells and RAM macros, full size | none | 259,136 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
+| Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +513 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata[11]`, through the unbuffered `rst_n` net, and +1,033 ps from a register or macro (a multiply product in mh_tone), 0 of 37,125 endpoints failing | `make synth` |
 | Netlist at 2 channels of 8 taps, `basic` against the reference model | passes one top-level test | passes on 139,657 cells with 12 fakeram_256x64, 30 beats compared, 0 slot variation | `make gate` |
 | Netlist reset from unknown state in Icarus | leaves reset with every control output known | after one reset cycle, all seven control outputs known in the first cycle after reset and in the 207 cycles checked after it, and an APB read in that first cycle completes | `make gate` |
 
@@ -222,14 +222,14 @@ Synthesis by unit, at the slow corner before placement (`make synth`):
 
 | Unit | Cells | Macros | Worst slack | Worst slack from a register or macro |
 | --- | --- | --- | --- | --- |
-| mh_frame | 50,697 | 0 | +1,059 ps | +1,713 ps |
-| mh_mem | 6,151 | 32 | +1,082 ps | +1,839 ps |
+| mh_frame | 50,622 | 0 | +1,034 ps | +1,713 ps |
+| mh_mem | 6,151 | 32 | +1,095 ps | +1,839 ps |
 | mh_filt | 25,856 | 0 | +1,109 ps | +1,109 ps |
-| mh_norm | 37,950 | 0 | +982 ps | +1,255 ps |
-| mh_dtd | 14,958 | 1 | +981 ps | +1,513 ps |
-| mh_tone | 27,110 | 1 | +951 ps | +1,036 ps |
-| mh_nlp | 36,032 | 3 | +761 ps | +1,193 ps |
-| mh_regs | 60,049 | 0 | +1,050 ps | +1,468 ps |
+| mh_norm | 37,950 | 0 | +1,044 ps | +1,255 ps |
+| mh_dtd | 14,804 | 1 | +1,058 ps | +1,513 ps |
+| mh_tone | 26,944 | 1 | +1,024 ps | +1,033 ps |
+| mh_nlp | 36,447 | 3 | +817 ps | +1,281 ps |
+| mh_regs | 60,362 | 0 | +946 ps | +1,485 ps |
 
 Layout by unit on ASAP7 at 2.604 ns, corners WC and BC (`make pnr`). The whole
 block at 2 channels of 64 taps still has 131,089 cells, because its datapaths
