@@ -718,8 +718,10 @@ on the ``-O2`` binary, with the same coverage data.
 
 A long run goes into ``COV_USER`` only when every line and branch point that it
 reaches is also reached by a run that keeps its line data. This was last
-checked on the test list and RTL in which ``mh_nlp`` registers its
-configuration inputs. ``make test COVERAGE=1 COV_USER=`` and ``make coverage
+checked on the test list of this release, on the RTL in which ``mh_nlp`` first
+registered its configuration inputs, before that copy got its reset, the
+register fields were named and ``mh_dtd_flags`` was split from ``mh_dtd``.
+``make test COVERAGE=1 COV_USER=`` and ``make coverage
 COV_USER=`` gave each of the 62 runs other than ``slot_2000`` its line data,
 and a normal ``make test COVERAGE=1`` and ``make coverage`` ran in a second
 build folder. Both merges gave 796 of 802 lines (99.3%), 925 of 944 branches
@@ -733,7 +735,8 @@ merge.
 
 ``dtd_epc`` and ``nlp_reversal`` are long runs as well but keep their line
 data. Among the runs that keep it, only ``dtd_epc`` reaches the ``cond_else``
-arm at line 255 of ``mh_norm.v``. ``nlp_reversal`` no longer reaches a point of
+arm at line 255 of ``mh_norm.v``, which keeps the configured step while the
+boost is set. ``nlp_reversal`` no longer reaches a point of
 its own, because every line and branch point that it reaches is also reached by
 another run that keeps its line data.
 

@@ -191,11 +191,11 @@ known issues below. Both lists are empty at present.
 | Whole CI run | half an hour | Not met on two cores. 45.6 minutes and 90.7 CPU-minutes (5,277 s user, 168 s system) on cores 0 and 1 of an otherwise idle machine, with an empty HOME, 65 passed and 0 failed. Not timed on more cores. `slot_2000` took 554 s of CPU in it | `time taskset -c 0,1 bash .ci/run` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 reported gone (its line was rewritten), of 31 rows | `make mutants` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
-| RTL line and branch coverage | 90% | 99.3% lines (795 of 801), 98.0% branches (923 of 942), over every test except `slot_2000` and the twelve runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
+| RTL line and branch coverage | 90% | 99.3% lines (796 of 802), 98.0% branches (927 of 946), over every test except `slot_2000` and the twelve runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
 | Cover points of the test plan | every point hit | 82 of 82 hit over every test except `slot_2000` | `make coverage` |
 | Cells and RAM macros, full size | none | 259,136 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
 | Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +513 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata[11]`, through the unbuffered `rst_n` net, and +1,033 ps from a register or macro (a multiply product in mh_tone), 0 of 37,125 endpoints failing | `make synth` |
-| Netlist at 2 channels of 8 taps, `basic` against the reference model | passes one top-level test | passes on 139,657 cells with 12 fakeram_256x64, 30 beats compared, 0 slot variation | `make gate` |
+| Netlist at 2 channels of 8 taps, `basic` against the reference model | passes one top-level test | passes on 139,215 cells with 12 fakeram_256x64, 30 beats compared, 0 slot variation | `make gate` |
 | Netlist reset from unknown state in Icarus | leaves reset with every control output known | after one reset cycle, all seven control outputs known in the first cycle after reset and in the 207 cycles checked after it, and an APB read in that first cycle completes | `make gate` |
 
 The ERLE figure is echo power over residual echo power, with the near-end noise
