@@ -188,7 +188,7 @@ known issues below. Both lists are empty at present.
 | Tone frequency offset | REVERSAL below 25 Hz off between consecutive blocks and below 12.5 Hz across a bridged block (specification) | REVERSAL 9.9 ms after a reversal at 2120 Hz (block edge) and 14.9 ms after one at 2110 Hz (bridged), ANSWER at 2080 Hz, each as the model decides | `make test` (`tone_detect`) |
 | dB conversion of the ERL and ERLE statistics | within 0.08 dB of 10 log10(U/V) inside the Q8.8 range (specification) | 0.0711 dB worst over 679,708 input pairs that bound the error of every 46-bit pair, in the model that the block matches bit for bit | `make test` (`selftest`) |
 | `make test` on 8 cores | 10 minutes | Not met. Not measured alone on this tree, but `slot_2000` alone takes 554 s of CPU on one thread, and the builds come before it | `make test` |
-| Whole CI run | half an hour | Not met on two cores. 45.6 minutes and 90.7 CPU-minutes (5,277 s user, 168 s system) on cores 0 and 1 of an otherwise idle machine, with an empty HOME, 65 passed and 0 failed. Not timed on more cores. `slot_2000` took 554 s of CPU in it | `time taskset -c 0,1 bash .ci/run` |
+| Whole CI run | half an hour | Not met on two cores. 45.6 minutes and 90.7 CPU-minutes (5,277 s user, 168 s system) on cores 0 and 1 of an otherwise idle machine, with an empty HOME, 65 passed and 0 failed, on the tree before the configuration copy of mh_nlp and the frame-load check of every shipped-size run. `slot_2000` took 554 s of CPU in it. The current tree took 34.5 minutes and 95.3 CPU-minutes (5,546 s user, 174 s system) on cores 0 to 3 beside a layout run on the other four, with an empty HOME, 65 passed and 0 failed, and `slot_2000` took 597 s of CPU there | `time taskset -c 0,1 bash .ci/run` and `time taskset -c 0-3 bash .ci/run` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 reported gone (its line was rewritten), of 31 rows | `make mutants` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
 | RTL line and branch coverage | 90% | 99.3% lines (796 of 802), 98.0% branches (927 of 946), over every test except `slot_2000` and the twelve runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
@@ -284,8 +284,9 @@ not been laid out since its comfort-noise change, and the items below are open.
   mh_dtd and mh_mem are the largest share.
   Two Verilator threads cost about four times the CPU, so they are not used.
 - The whole CI run misses its half-hour aim on two cores, where it took 45.6
-  minutes, because it needs 90.7 CPU-minutes. It has not been timed on more
-  cores.
+  minutes, because it needs about 91 CPU-minutes. On four cores beside a
+  layout run it took 34.5 minutes, and it has not been timed on an idle
+  machine with more than two cores.
 - Layout has passed for mh_filt, mh_tone, mh_frame (16 channels), mh_dtd,
   mh_norm, mh_nlp and mh_regs (16 channels).
   The first three were timed with port budgets from the ideal clock edge.
