@@ -244,26 +244,14 @@ size.
 | mh_tone | shipped | 27,475 | 1 | 4,281 um2 | 42.6% | +169 ps | +79 ps | +356 ps | +18 ps | 27,725 of 27,725 | 0 |
 | mh_dtd | shipped | 13,219 | 1 | 2,575 um2 | 40.7% | +313 ps | +59 ps | +423 ps | +7 ps | 13,487 of 13,487 | 0 |
 | mh_norm | shipped | 36,654 | 0 | 4,959 um2 | 40.8% | +77 ps | +56 ps | +428 ps | +25 ps | 37,036 of 37,036 | 0 |
-| mh_nlp | shipped | 29,038 | 3 | 6,018 um2 | 40.5% | +39 ps | +51 ps | +409 ps | +32 ps | 29,421 of 29,421 | 0 |
+| mh_nlp | shipped | 32,651 | 3 | 6,557 um2 | 40.3% | +334 ps | +49 ps | +427 ps | +29 ps | 32,999 of 32,999 | 0 |
 | mh_regs | 16 channels | 33,646 | 0 | 4,881 um2 | 41.3% | +184 ps | +63 ps | +367 ps | +39 ps | 33,806 of 33,806 | 0 |
 
 ## Known issues
 
-This is not yet a release, because mh_mem has not passed layout, mh_nlp has
-not been laid out since its comfort-noise change, and the items below are open.
+This is not yet a release, because mh_mem has not passed layout. The items
+below are open.
 
-- The comfort-noise arithmetic now carries six fractional bits in `ps`, `bg`
-  and the filter state and averages the level over blocks. This took mh_nlp
-  from 31,796 to 36,032 cells in `make synth`, and the layout of mh_nlp has not
-  been run again since, so its row in the layout table is from the earlier
-  processor. The synthesis of mh_nlp alone in the layout flow (`UNIT=mh_nlp`
-  with `syn/config.mk`) shows -155 ps at the slow corner on the path from the
-  `cfg_nlp_gate` input to `v_reg`, which had +22 ps before, because the unit
-  run gives every input half the period. The logic of that path did not
-  change, and at the block level the input comes from registers in mh_regs,
-  where `make synth` finds no failing path. The next layout of mh_nlp uses the
-  same input budget, so it is expected to miss setup on that path unless the
-  configuration is registered inside mh_nlp.
 - `cng_level_low` passes with seed 1, the seed of the test list, with 0.67 dB
   to spare. Seeds 2 and 3, which are not in the list, gave -0.77 to +1.56 dB
   and -0.64 to +2.08 dB, so seed 3 misses the target by 0.08 dB in the
@@ -296,6 +284,16 @@ not been laid out since its comfort-noise change, and the items below are open.
   with a 15 ps margin for every unit. Paths that pass
   straight through a unit (`rec_ready` to `rec_taken` in mh_filt) are false
   paths in the unit runs and are timed only by `make synth`.
+  mh_nlp was laid out again on its current RTL, with the comfort-noise change
+  and the configuration copy that gives its configuration inputs a register
+  before the record datapath. Before that copy, the synthesis of mh_nlp alone
+  gave -155 ps at the slow corner from `cfg_nlp_gate` to the gain weight under
+  the unit run's half-period input budget, and with it +361 ps. mh_regs,
+  mh_norm, mh_dtd and mh_tone were laid out before their register fields were
+  named and before `mh_dtd_flags` was split from mh_dtd. A Yosys equivalence
+  check (`equiv_make`, `equiv_simple` and `equiv_induct`) of each changed
+  module against its earlier RTL at the shipped size proved every cell equal,
+  so their rows stand. The check was run by hand and is not a make target.
 - mh_mem has missed layout after two attempts. The first ended at -399 ps setup
   at WC after clock-tree synthesis, with 111 hold violations, because its flops
   were clocked up to 1.26 ns after the edge and 650 ps after its macros while
