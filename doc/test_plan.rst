@@ -628,6 +628,9 @@ run, and each unit testbench binds the checkers of its own units:
   180-cycle Sout limit, the refit bound of 238 cycles plus one for each
   waiting reciprocal request, and the reciprocal port that is never busy in
   two consecutive cycles.
+* The processor's configuration copy equals the active configuration in every
+  record and refit, every closed block finds the refit engine free, and no
+  strobe is accepted while a held fit is being stored.
 * The register file: the read-back of every register, W1C against a set in
   the same cycle, shadow copies that change only at an accepted strobe,
   ``STATUS.PENDING``, the detector event counters and ``irq``.
