@@ -308,7 +308,18 @@ below are open.
   peaked at 11.8 GB and left 5,618 violations after the first iteration and
   2,737 after the second, most of them end-of-line keep-out and shorts on M2
   to M4 around the macro pins, and it was stopped after 78 minutes so that
-  mh_nlp could be routed. No route of mh_mem has finished.
+  mh_nlp could be routed. Its detailed route was then run again alone from
+  the same global route with eight threads. It reached no violation after
+  eight iterations in 44 minutes at a 12.5 GB peak, and every one of the
+  9,740 nets is routed, but the routed timing misses. Setup at WC is -52.0 ps
+  on four endpoints (from the `job_channel` input through hold buffers to
+  `gap_full_reg`), and hold is -51.9 ps at WC on 70 endpoints and -38.0 ps at
+  BC on 74, all on macro data and address pins. The clock reaches the macros
+  about 115 ps after the flops that drive them at BC, and with the macros'
+  50 ps hold time the routed wires no longer cover that. mh_mem has 8,443
+  cells, 32 macros and 109,514 um2 at 65.2% utilization in that run. A fix
+  needs the macro clock latency balanced against the flops in clock-tree
+  synthesis or another floorplan, and it has not been tried.
 - mh_norm passed once its route was run again alone from the global route of
   the earlier run, which the out-of-memory killer had stopped at 12 GB beside
   another router and a CI run. Its detailed router took 11 GB.
