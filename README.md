@@ -310,7 +310,7 @@ below are open.
   to M4 around the macro pins, and it was stopped after 78 minutes so that
   mh_nlp could be routed. Its detailed route was then run again alone from
   the same global route with eight threads. It reached no violation after
-  eight iterations in 44 minutes at a 12.5 GB peak, and every one of the
+  eight iterations in 40 minutes at a 13.2 GB peak, and every one of the
   9,740 nets is routed, but the routed timing misses. Setup at WC is -52.0 ps
   on four endpoints (from the `job_channel` input through hold buffers to
   `gap_full_reg`), and hold is -51.9 ps at WC on 70 endpoints and -38.0 ps at
