@@ -294,7 +294,7 @@ below are open.
   check (`equiv_make`, `equiv_simple` and `equiv_induct`) of each changed
   module against its earlier RTL at the shipped size proved every cell equal,
   so their rows stand. The check was run by hand and is not a make target.
-- mh_mem has missed layout after two attempts. The first ended at -399 ps setup
+- mh_mem has missed layout in every run. The first ended at -399 ps setup
   at WC after clock-tree synthesis, with 111 hold violations, because its flops
   were clocked up to 1.26 ns after the edge and 650 ps after its macros while
   the port budgets started at the ideal edge. The second measures every port
@@ -304,7 +304,7 @@ below are open.
   the second, beside another router and a CI run, as it had stopped the two
   earlier routes of this floorplan. A third run of the same floorplan, with
   no other router beside it, reached +15.1 ps setup at WC and +13.7 ps hold
-  at BC after global routing, its best figures so far. Its detailed router
+  at BC after global routing. Its detailed router
   peaked at 11.8 GB and left 5,618 violations after the first iteration and
   2,737 after the second, most of them end-of-line keep-out and shorts on M2
   to M4 around the macro pins, and it was stopped after 78 minutes so that
