@@ -88,6 +88,8 @@ if [ "${1:-}" = --one ]; then
   dir=$build/$id
   rm -rf "$dir"
   mkdir -p "$dir"
+  # Keep only the logs of a finished mutant, because its build takes about 200 MB of disk
+  trap 'find "$dir" -mindepth 1 -maxdepth 1 ! -name "*.log" ! -name cpu.txt -exec rm -rf {} +' EXIT
   cp -r rtl "$dir/rtl"
   if ! python3 scripts/apply_mutant.py "$dir/$file" "$line" "$old" "$new"; then
     echo "$id GONE"
@@ -201,5 +203,6 @@ awk '{ kind = $1 == "base" ? "base" : $2; cpu[kind] += $3; count[kind]++ }
   END { printf "mutants: CPU seconds: %d base builds %.0f, %d mutant builds %.0f, %d runs %.0f, %d proofs %.0f\n",
     count["base"], cpu["base"], count["build"], cpu["build"], count["run"], cpu["run"], count["proof"], cpu["proof"] }' \
   "$build/cpu.txt"
+rm -rf "$build/base"
 echo "mutants: $(grep -c KILLED "$build/results.txt") killed and $(grep -c EQUIVALENT "$build/results.txt") proved equivalent of $rows"
 exit $status
