@@ -91,4 +91,12 @@ ifeq ($(UNIT)$(NUM_CHANNELS)$(MAX_TAPS),mh_mem)
 export CORE_UTILIZATION = 65
 export CORE_ASPECT_RATIO = 0.8
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)mh_mem_macros.tcl
+
+# Repair mh_mem with wide margins
+# Against the global-route estimate, its routed clock reached the macros about
+# 40 ps later than their driving flops and the port budgets' reference flop,
+# so repairs that aimed 15 ps high left -52 ps of setup at WC and of hold at
+# both corners once routed.
+export SETUP_SLACK_MARGIN = 100
+export HOLD_SLACK_MARGIN = 80
 endif
