@@ -77,7 +77,7 @@ TESTS := \
 	clipped_near_silent_far@mid clear_while_frozen@mid clear_against_diverge@mid meet_channel@mid \
 	dtd_double_talk@mid dtd_echo_jump@mid dtd_epc@mid dtd_diverge@mid dtd_fine@mid dtd_clipped_silent_far@mid \
 	dtd_sin_gap@mid dtd_fresh_delay@erle \
-	tone_detect@mid tone_reject@mid tone_release@mid tone_threshold@mid \
+	tone_detect@mid tone_reject@mid tone_release@mid tone_threshold@mid dtd_boundary@mid tone_boundary@mid \
 	reset_in_t0@mid clear_in_double_talk@mid reversal_in_comfort_noise@mid \
 	small_wideband@small busy_strobe@small busy_strobe@small:2 \
 	basic@odd random_traffic@odd reset_mid_traffic@odd mode_mix@odd \

@@ -1882,6 +1882,346 @@ package mh_tb_det_tests_pkg;
     endtask
   endclass
 
+  // Sample pairs repeated from two lists, one pair per sample
+  class mh_tb_pattern_source extends mh_tb_data_source;
+    shortint rin[$];
+    shortint sin[$];
+    int index;
+
+    function new();
+      rin = '{16'sd0};
+      sin = '{16'sd0};
+      index = 0;
+    endfunction
+
+    function void set(shortint rin_values[$], shortint sin_values[$]);
+      rin = rin_values;
+      sin = sin_values;
+    endfunction
+
+    virtual function void next(output shortint rin_sample, output shortint sin_sample,
+                               output real echo, output real noise);
+      rin_sample = rin[index%rin.size()];
+      sin_sample = sin[index%sin.size()];
+      echo = 0.0;
+      noise = 0.0;
+      index++;
+    endfunction
+  endclass
+
+  // Lengths of the runs of ones after the first one, with "+" for a run still open at the end
+  function automatic string mh_tb_runs(bit values[$], bit ones, output int open_length);
+    string text;
+    int run;
+    bit started;
+    text = "";
+    run = 0;
+    started = 1'b0;
+    open_length = 0;
+    foreach (values[i]) begin
+      if (values[i] == ones && (ones || started)) begin
+        run++;
+      end else if (run > 0) begin
+        text = {text, (text == "") ? "" : " ", $sformatf("%0d", run)};
+        run = 0;
+      end
+      if (values[i]) started = 1'b1;
+    end
+    if (run > 0) begin
+      text = {text, (text == "") ? "" : " ", "+"};
+      open_length = run;
+    end
+    return text;
+  endfunction
+
+  // Geigel test, hangover and far-end floor at their exact boundaries
+  class mh_tb_test_dtd_boundary extends mh_tb_det_test;
+    localparam int Level = 20000;
+    localparam int Samples = 720;
+    localparam int Watched = 6;
+    localparam int Switched = 5;
+    localparam int WideFrom = 200;
+    localparam int WideUntil = 300;
+    localparam int PhaseStart[3] = '{300, 400, 500};
+    localparam int PhaseHangover[3] = '{0, 1, 65535};
+    localparam int OpenRun = 150;
+
+    mh_tb_pattern_source pattern[Watched];
+    bit double_talk[Watched][$];
+    bit far_active[Watched][$];
+
+    function new();
+      super.new("dtd_boundary");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = Samples + 16;
+      period_for(8);
+      set_watchdog(frames);
+    endfunction
+
+    // Far end of one level with near-end hits at the given samples
+    function void drive_channel(int channel, int far, int events[$], int values[$]);
+      shortint x[$];
+      shortint d[$];
+      for (int n = 0; n < Samples + 40; n++) begin
+        x.push_back(shortint'(far));
+        d.push_back(16'sd0);
+      end
+      foreach (events[i]) d[events[i]] = shortint'(values[i]);
+      if (channel == 2) x[200] = -16'sd32768;
+      if (channel == 3) begin
+        for (int n = 260; n < 290; n++) x[n] = 16'sd0;
+        for (int n = 600; n < 630; n++) x[n] = 16'sd0;
+      end
+      pattern[channel] = new();
+      pattern[channel].set(x, d);
+      env.traffic.source[channel] = pattern[channel];
+    endfunction
+
+    task read_states();
+      bit [31:0] state;
+      for (int c = 0; c < Watched; c++) begin
+        read(channel_reg(c, `MH_REG_CH_STATE), state);
+        double_talk[c].push_back(state[`MH_STATE_DOUBLE_TALK]);
+        far_active[c].push_back(state[`MH_STATE_FAR_ACTIVE]);
+      end
+    endtask
+
+    // Compare the runs of the reads with the runs that the stimulus must give
+    function void judge(int channel, string talk_runs, string quiet_runs);
+      string seen;
+      int open_length;
+      seen = mh_tb_runs(double_talk[channel], 1'b1, open_length);
+      note($sformatf("channel %0d: double-talk runs '%s', expected '%s'", channel, seen, talk_runs));
+      check(seen == talk_runs, $sformatf("channel %0d: double-talk runs '%s', expected '%s'",
+                                         channel, seen, talk_runs));
+      if (open_length > 0) begin
+        check(open_length >= OpenRun, $sformatf(
+              "channel %0d: open double-talk run of %0d reads, expected at least %0d", channel,
+              open_length, OpenRun));
+      end
+      seen = mh_tb_runs(far_active[channel], 1'b0, open_length);
+      note($sformatf("channel %0d: far-end inactive runs '%s', expected '%s'", channel, seen,
+                     quiet_runs));
+      check(seen == quiet_runs, $sformatf("channel %0d: far-end inactive runs '%s', expected '%s'",
+                                          channel, seen, quiet_runs));
+    endfunction
+
+    virtual task run();
+      int phase;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+
+      // Zero step, so y = 0 and the detector sees the Geigel test and hangover alone
+      write_check(`MH_REG_MU, 32'h0);
+      write_check(`MH_REG_DTD_NCC, 32'h0000_C000);
+      write_check(`MH_REG_DTD_GEIGEL, 32'h0003_4000);
+      write_check(`MH_REG_FAR_FLOOR, 32'(Level * Level));
+
+      // Hits at the threshold |d| = M/2, one below it and at full scale
+      drive_channel(0, Level,
+              '{110, 120, 130, 133, 140, 144, 150, 160, 170, 320, 322, 323, 330, 420, 430, 432,
+                440, 441, 510},
+              '{10000, 9999, -10000, 10000, 10000, 10000, 32767, -32768, -9999, 10000, 10000,
+                -10000, 9999, 10000, 10000, 10000, 10000, 10000, 10000});
+      drive_channel(1, -32768, '{110, 120, 130, 140, 150, 160, 510},
+              '{16383, 16384, -16384, -32768, 32767, -16383, -32768});
+
+      // Full-scale far-end sample at 200, which is in M for L samples
+      drive_channel(2, Level, '{205, 226, 231, 232}, '{16384, 16383, 16383, 10000});
+
+      // Far end silent for 30 samples twice, which ends every hangover
+      drive_channel(3, Level, '{250, 259, 262, 300, 321, 510}, '{10000, 10000, 32767, 32767, 10000, 10000});
+
+      // Far end one step below the floor
+      drive_channel(4, Level - 1, '{110, 510}, '{32767, 32767});
+      drive_channel(5, Level, '{0}, '{0});
+
+      enable = 32'h3F;
+      wideband = 0;
+      start(0);
+
+      phase = 0;
+      for (int f = 0; f < frames; f++) begin
+        wait_frames(1);
+        read_states();
+
+        // Change HANGOVER in quiet stretches
+        if (phase < 3 && pattern[0].index >= PhaseStart[phase] - 3) begin
+          write_check(`MH_REG_DTD_GEIGEL, (32'(PhaseHangover[phase]) << 16) | 32'h4000);
+          note($sformatf("HANGOVER %0d from sample %0d", PhaseHangover[phase], pattern[0].index));
+          phase++;
+        end
+
+        // Switch channel 5 to wideband and back, with the beats one frame ahead
+        if (f == WideFrom || f == WideUntil) begin
+          wideband[Switched] = (f == WideFrom);
+          env.traffic.send_wideband[Switched] = wideband[Switched];
+          wait_frames(1);
+          read_states();
+          f++;
+          write_check(`MH_REG_CH_WIDEBAND, wideband);
+          note($sformatf("channel %0d %s from the next strobe", Switched,
+                         wideband[Switched] ? "wideband" : "narrowband"));
+        end
+      end
+
+      check_quiet("end");
+      judge(0, "4 7 8 4 4 1 2 2 4 3 +", "");
+      judge(1, "4 4 4 4 +", "");
+      judge(2, "4 4", "");
+      judge(3, "4 1 1 90", "61 61");
+      judge(4, "", "");
+      judge(5, "", "31 31");
+      foreach (far_active[4][i]) begin
+        check(!far_active[4][i], "channel 4: far end active one step below the floor");
+      end
+
+      // E >> lg of a full window
+      expect_reg(channel_reg(0, `MH_REG_CH_POWER), 32'(Level * Level), "channel 0 CH_POWER");
+      expect_reg(channel_reg(1, `MH_REG_CH_POWER), 32'h4000_0000, "channel 1 CH_POWER");
+      expect_reg(`MH_REG_EPC_COUNT, 0, "EPC_COUNT");
+      expect_reg(`MH_REG_DIVERGE_COUNT, 0, "DIVERGE_COUNT");
+    endtask
+  endclass
+
+  // Goertzel thresholds, phase flip and tone timing at their exact boundaries
+  class mh_tb_test_tone_boundary extends mh_tb_det_test;
+    localparam int Channels = 8;
+    localparam int Answer = `MH_TONE_STATE_ANSWER;
+    localparam int Reversal = `MH_TONE_STATE_REVERSAL;
+
+    mh_tb_pattern_source pattern[Channels];
+    bit [7:0] answer_seen;
+    bit [7:0] reversal_seen;
+    bit [7:0] answer_last;
+
+    function new();
+      super.new("tone_boundary");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = 90 + 60 + 200 + 150 + 4 * 5;
+      period_for(10);
+      set_watchdog(frames);
+    endfunction
+
+    function void use_pattern(int channel, bit on_sin, int a, int b, int c, int d);
+      shortint values[$];
+      shortint zeros[$];
+      values = '{shortint'(a), shortint'(b), shortint'(c), shortint'(d)};
+      zeros = '{16'sd0};
+      if (on_sin) pattern[channel].set(zeros, values);
+      else pattern[channel].set(values, zeros);
+    endfunction
+
+    task read_tones();
+      bit [31:0] value;
+      for (int c = 0; c < Channels; c++) begin
+        read(channel_reg(c, `MH_REG_CH_TONE), value);
+        answer_seen[c] |= value[Answer];
+        reversal_seen[c] |= value[Reversal];
+        answer_last[c] = value[Answer];
+      end
+    endtask
+
+    // Run one setting from fresh tone channels and compare what CH_TONE showed
+    task phase(string label, bit [31:0] block, bit [31:0] level, bit [31:0] timing,
+               bit [31:0] release_blocks, bit [7:0] tones, int length, bit [7:0] answer,
+               bit [7:0] reversal, bit [7:0] answer_end);
+      write(`MH_REG_CH_TONE_ENABLE, 0);
+      write_check(`MH_REG_TONE_BLOCK, block);
+      write_check(`MH_REG_TONE_LEVEL, level);
+      write_check(`MH_REG_TONE_TIMING, timing);
+      write_check(`MH_REG_TONE_RELEASE, release_blocks);
+      wait_frames(3);
+      write_check(`MH_REG_CH_TONE_ENABLE, 32'(tones));
+      answer_seen = 0;
+      reversal_seen = 0;
+      answer_last = 0;
+      for (int f = 0; f < length; f++) begin
+        wait_frames(1);
+        read_tones();
+
+        // Tone ends on channels 4 and 5 after ten blocks
+        if (f == 40) begin
+          if (level[15:0] == 16'd8192) begin
+            use_pattern(4, 1'b0, 512, 512, 0, 0);
+            use_pattern(5, 1'b0, 511, 512, 0, 0);
+          end else begin
+            use_pattern(4, 1'b0, 0, 0, 0, 0);
+          end
+        end
+      end
+      note($sformatf("%s: ANSWER seen %02h, REVERSAL seen %02h, ANSWER at the end %02h", label,
+                     answer_seen, reversal_seen, answer_last));
+      check(answer_seen == answer, $sformatf("%s: ANSWER seen on %02h, expected %02h", label,
+                                             answer_seen, answer));
+      check(reversal_seen == reversal, $sformatf("%s: REVERSAL seen on %02h, expected %02h", label,
+                                                 reversal_seen, reversal));
+      check(answer_last == answer_end, $sformatf("%s: ANSWER at the end on %02h, expected %02h",
+                                                 label, answer_last, answer_end));
+    endtask
+
+    virtual task run();
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+
+      // Narrowband filters at fs/4 with 4-sample blocks and a flip per block, wideband ones near
+      // DC with 128-sample blocks and a rotation of 90 degrees
+      write_check(`MH_REG_TONE_COEF, 32'h7FFF_0000);
+      write_check(`MH_REG_TONE_SINE, 32'h4000_4000);
+      write_check(`MH_REG_TONE_ROT_NB, 32'h7FFF_FFFF);
+      write_check(`MH_REG_TONE_ROT_WB, 32'h7FFF_0000);
+      for (int c = 0; c < Channels; c++) begin
+        pattern[c] = new();
+        env.traffic.source[c] = pattern[c];
+      end
+
+      // A full-scale DC block saturates both states at a rail
+      pattern[6].set('{-16'sd32768}, '{16'sd0});
+      pattern[7].set('{16'sd0}, '{16'sd32767});
+      use_pattern(0, 1'b0, 1024, 0, 0, 0);
+      use_pattern(1, 1'b0, 1023, 0, 0, 0);
+      use_pattern(2, 1'b1, 2048, 0, 1, 0);
+      use_pattern(3, 1'b1, 2048, 0, -1, 0);
+      use_pattern(4, 1'b0, 2048, 0, 0, 0);
+      use_pattern(5, 1'b0, 2048, 0, 0, 0);
+
+      enable = 32'hFF;
+      wideband = 32'hC0;
+      start(0);
+      wait_frames(2);
+
+      // G and 8G at ABS and REL exactly on channel 0, E at the signal floor on channel 4
+      phase("ABS 8192, REL 0x8000, MIN_BLOCKS 0, reversal window 1 to 1", 32'h8004, 32'h8000_2000,
+            32'h0001_0100, 32'd3, 8'h3F, 90, 8'h39, 8'h39, 8'h19);
+
+      // One unit above ABS and REL, and a reversal window that starts after the flips
+      use_pattern(4, 1'b0, 2048, 0, 0, 0);
+      use_pattern(5, 1'b0, 2048, 0, 0, 0);
+      phase("ABS 8193, REL 0x8001, reversal window 2 to 255", 32'h8004, 32'h8001_2001,
+            32'h00FF_0201, 32'd3, 8'h3F, 60, 8'h08, 8'h00, 8'h08);
+
+      // Rail states: G = 2^46 and 8G = REL*N*E on the negative rail, G below it on the other
+      use_pattern(3, 1'b1, 8192, 0, -1, 0);
+      use_pattern(4, 1'b0, 8192, 0, 0, 0);
+      phase("ABS 32768, REL 32, TONE_RELEASE 0", 32'h8004, 32'h0020_8000, 32'h00FF_0101, 32'd0,
+            8'hD8, 200, 8'h58, 8'h18, 8'h48);
+
+      // Block length 1 taken as 2, REL one above the rail case, reversal window 0 to 0
+      pattern[0].set('{16'sd800}, '{16'sd0});
+      pattern[1].set('{16'sd600}, '{16'sd0});
+      phase("N 1, ABS 32768, REL 33, reversal window 0 to 0", 32'h8001, 32'h0021_8000,
+            32'h0000_0001, 32'd3, 8'hC3, 150, 8'h01, 8'h00, 8'h01);
+      check_quiet("end");
+    endtask
+  endclass
+
   function automatic mh_tb_test mh_tb_det_create_test(string name);
     case (name)
       "dtd_double_talk": begin
@@ -1941,6 +2281,16 @@ package mh_tb_det_tests_pkg;
       end
       "tone_threshold": begin
         mh_tb_test_tone_threshold test;
+        test = new();
+        return test;
+      end
+      "dtd_boundary": begin
+        mh_tb_test_dtd_boundary test;
+        test = new();
+        return test;
+      end
+      "tone_boundary": begin
+        mh_tb_test_tone_boundary test;
         test = new();
         return test;
       end
