@@ -464,6 +464,35 @@ Tests
        consecutive phases: ``CH_TONE.ANSWER`` read 100 ms into the tone and
        after it as the model decides, no REVERSAL, and release within 290 ms
        of the tone end
+   * - ``dtd_boundary``
+     - mid
+     - A step of zero keeps y at zero, so with TRAINED and TRACK at zero every
+       Geigel hit on a tracked channel is confirmed. Hits at |d| = M/2
+       exactly (THETA 0.5) and one step below it, of both signs, with d and x
+       at -32768 so that |d| and M are 2^15, and a full-scale far-end sample
+       that is in M at the last tap of the window and out of it one sample
+       later. HANGOVER of 3, 0, 1 and 65,535, with a hit in the last
+       hangover sample and one right after a run, and a far end that falls
+       silent under the hangover. ``FAR_FLOOR`` equals E >> lg of one channel
+       and is one above that of another, and a channel turns wideband and
+       back. ``CH_STATE`` of six channels is read in every frame, and the runs
+       of DOUBLE_TALK and of a cleared FAR_ACTIVE must have exactly the
+       lengths that the specification gives (31 frames after each switch).
+       ``CH_POWER`` reads E >> lg of a full window, 2^30 at full scale
+   * - ``tone_boundary``
+     - mid
+     - Four settings, each from fresh tone channels. Block patterns on which
+       G, 8G and E fall exactly on ABS, REL and the signal floor, with the
+       narrowband filter at fs/4 (c = 0) and 4-sample blocks, then ABS and REL
+       one above them. A full-scale DC block on the wideband filter (c =
+       0x7FFF, 128 samples) saturates both states, so G = 2^46 and 8G =
+       REL*N*E exactly at ABS 32,768 and REL 32 on the negative rail, while
+       the positive rail falls short of ABS. A flip in every block with
+       reversal windows of 1 to 1, 2 to 255 and 0 to 0, a rotation that makes
+       the flip product exactly zero, MIN_BLOCKS 0, a block length of 1 and
+       TONE_RELEASE 0. ``CH_TONE`` of eight channels is read in every frame,
+       and the channels that show ANSWER and REVERSAL, and ANSWER at the end
+       of each setting, must be those that the specification gives
    * - ``nlp``
      - nlp, nlpwide
      - Every Sout write, its ``nlp_stat`` value and timing against the
