@@ -2131,8 +2131,8 @@ package mh_tb_det_tests_pkg;
 
     // Run one setting from fresh tone channels and compare what CH_TONE showed
     task phase(string label, bit [31:0] block, bit [31:0] level, bit [31:0] timing,
-               bit [31:0] release_blocks, bit [7:0] tones, int length, bit [7:0] answer,
-               bit [7:0] reversal, bit [7:0] answer_end);
+               bit [31:0] release_blocks, bit [7:0] tones, int length, bit floor_case,
+               bit [7:0] answer, bit [7:0] reversal, bit [7:0] answer_end);
       write(`MH_REG_CH_TONE_ENABLE, 0);
       write_check(`MH_REG_TONE_BLOCK, block);
       write_check(`MH_REG_TONE_LEVEL, level);
@@ -2147,9 +2147,9 @@ package mh_tb_det_tests_pkg;
         wait_frames(1);
         read_tones();
 
-        // Tone ends on channels 4 and 5 after ten blocks
+        // End the tone on channel 4, or on channels 4 and 5 with E at the signal floor and below
         if (f == 40) begin
-          if (level[15:0] == 16'd8192) begin
+          if (floor_case) begin
             use_pattern(4, 1'b0, 512, 512, 0, 0);
             use_pattern(5, 1'b0, 511, 512, 0, 0);
           end else begin
@@ -2199,25 +2199,25 @@ package mh_tb_det_tests_pkg;
 
       // G and 8G at ABS and REL exactly on channel 0, E at the signal floor on channel 4
       phase("ABS 8192, REL 0x8000, MIN_BLOCKS 0, reversal window 1 to 1", 32'h8004, 32'h8000_2000,
-            32'h0001_0100, 32'd3, 8'h3F, 90, 8'h39, 8'h39, 8'h19);
+            32'h0001_0100, 32'd3, 8'h3F, 90, 1'b1, 8'h39, 8'h39, 8'h19);
 
       // One unit above ABS and REL, and a reversal window that starts after the flips
       use_pattern(4, 1'b0, 2048, 0, 0, 0);
       use_pattern(5, 1'b0, 2048, 0, 0, 0);
       phase("ABS 8193, REL 0x8001, reversal window 2 to 255", 32'h8004, 32'h8001_2001,
-            32'h00FF_0201, 32'd3, 8'h3F, 60, 8'h08, 8'h00, 8'h08);
+            32'h00FF_0201, 32'd3, 8'h3F, 60, 1'b0, 8'h08, 8'h00, 8'h08);
 
       // Rail states: G = 2^46 and 8G = REL*N*E on the negative rail, G below it on the other
       use_pattern(3, 1'b1, 8192, 0, -1, 0);
       use_pattern(4, 1'b0, 8192, 0, 0, 0);
       phase("ABS 32768, REL 32, TONE_RELEASE 0", 32'h8004, 32'h0020_8000, 32'h00FF_0101, 32'd0,
-            8'hD8, 200, 8'h58, 8'h18, 8'h48);
+            8'hD8, 200, 1'b0, 8'h58, 8'h18, 8'h48);
 
       // Block length 1 taken as 2, REL one above the rail case, reversal window 0 to 0
       pattern[0].set('{16'sd800}, '{16'sd0});
       pattern[1].set('{16'sd600}, '{16'sd0});
       phase("N 1, ABS 32768, REL 33, reversal window 0 to 0", 32'h8001, 32'h0021_8000,
-            32'h0000_0001, 32'd3, 8'hC3, 150, 8'h01, 8'h00, 8'h01);
+            32'h0000_0001, 32'd3, 8'hC3, 150, 1'b0, 8'h01, 8'h00, 8'h01);
       check_quiet("end");
     endtask
   endclass
