@@ -1819,7 +1819,8 @@ accepted strobe like the other SH registers.
      - 0x0696_C000
      - [15:0] NCC_T2, squared correlation threshold, Q0.16; [19:16] SMOOTH,
        detector power shift; [23:20] TRACK, tracking power shift; [31:24]
-       TRAINED, ERLE in whole dB from which Geigel hits are confirmed
+       TRAINED, ERLE in whole dB from which Geigel hits are confirmed (128 or
+       more is never reached by the signed peak, so no hit is confirmed)
    * - 0x088
      - EPC_DETECT
      - 0x0190_0600
