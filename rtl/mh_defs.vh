@@ -48,6 +48,23 @@
 `define MH_NLP_WORD_IDX_W 4
 `define MH_NLP_STEP_W 5
 
+// Nonlinear processor register fields
+`define MH_NLP_BACKGROUND_SMOOTH_LSB 0
+`define MH_NLP_BACKGROUND_SMOOTH_W 8
+`define MH_NLP_BACKGROUND_MIN_QUALIFY_LSB 16
+`define MH_NLP_BACKGROUND_MIN_QUALIFY_W 16
+`define MH_NLP_CNG_SEED_LSB 0
+`define MH_NLP_CNG_SEED_W 16
+
+// Comfort-noise refit datapath
+`define MH_NLP_LAG_W 3
+`define MH_NLP_AVG_W 24
+`define MH_NLP_REFL_W 16
+`define MH_NLP_RHO_W 17
+`define MH_NLP_FIT_ENERGY_W 24
+`define MH_NLP_GAIN_PRODUCT_W 42
+`define MH_NLP_QUOT_PRODUCT_W 32
+
 // Register addresses
 `define MH_REG_ID 12'h000
 `define MH_REG_CONFIG 12'h004
@@ -215,6 +232,25 @@
 `define MH_DTD_WORD_W 64
 `define MH_DTD_WORDS 8
 `define MH_DTD_STAT_W 32
+
+// Detector register fields
+`define MH_DTD_FIELD_W 16
+`define MH_DTD_GEIGEL_THETA_LSB 0
+`define MH_DTD_GEIGEL_HANGOVER_LSB 16
+`define MH_DTD_NCC_NCC_T2_LSB 0
+`define MH_DTD_NCC_SMOOTH_LSB 16
+`define MH_DTD_NCC_TRACK_LSB 20
+`define MH_DTD_NCC_TRAINED_LSB 24
+`define MH_DTD_NCC_TRAINED_W 8
+`define MH_EPC_DETECT_DROP_LSB 0
+`define MH_EPC_DETECT_HOLD_LSB 16
+`define MH_EPC_BOOST_MU_EPC_LSB 0
+`define MH_EPC_BOOST_TIME_LSB 16
+`define MH_DIVERGE_LIMIT_LSB 0
+`define MH_DIVERGE_TIME_LSB 16
+`define MH_FINE_STEP_MU_FINE_LSB 0
+`define MH_FINE_STEP_TIME_LSB 16
+`define MH_FINE_RISE_RISE_LSB 0
 
 // Tone disabler sequence and context word
 `define MH_TONE_STEP_W 6

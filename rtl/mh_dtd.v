@@ -5,39 +5,39 @@
 module mh_dtd #(
     parameter integer NUM_CHANNELS = 32
 ) (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire [              31:0] chan_restart,
-    input  wire                      rec_taken,
-    input  wire [      `MH_CH_W-1:0] rec_channel,
-    input  wire [  `MH_SAMPLE_W-1:0] rec_rin,
-    input  wire [  `MH_SAMPLE_W-1:0] rec_sin,
-    input  wire [  `MH_SAMPLE_W-1:0] rec_y,
-    input  wire [  `MH_SAMPLE_W-1:0] rec_e,
-    input  wire [  `MH_SAMPLE_W-1:0] rec_max_abs,
-    input  wire                      rec_missing,
-    input  wire [    `MH_MODE_W-1:0] rec_mode,
-    input  wire                      norm_far_valid,
-    input  wire                      norm_far_active,
-    input  wire [              31:0] cfg_dtd_geigel,
-    input  wire [              31:0] cfg_dtd_ncc,
-    input  wire [              31:0] cfg_epc_detect,
-    input  wire [              31:0] cfg_epc_boost,
-    input  wire [              31:0] cfg_diverge,
-    input  wire [              31:0] cfg_fine_step,
-    input  wire [              31:0] cfg_fine_rise,
-    output wire                      dtd_idle,
-    output wire                      dtd_done,
-    output wire [              31:0] dtd_freeze,
-    output wire [              31:0] dtd_boost,
-    output wire [              31:0] dtd_fine,
-    output wire                      dtd_clear_valid,
-    output wire [      `MH_CH_W-1:0] dtd_clear_channel,
-    output wire                      dtd_epc,
-    output wire                      dtd_diverge,
-    output wire                      dtd_stat_valid,
-    output wire [      `MH_CH_W-1:0] dtd_stat_channel,
-    output wire [`MH_DTD_STAT_W-1:0] dtd_stat_erle
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [`MH_MAX_CHANNELS-1:0] chan_restart,
+    input  wire                        rec_taken,
+    input  wire [        `MH_CH_W-1:0] rec_channel,
+    input  wire [    `MH_SAMPLE_W-1:0] rec_rin,
+    input  wire [    `MH_SAMPLE_W-1:0] rec_sin,
+    input  wire [    `MH_SAMPLE_W-1:0] rec_y,
+    input  wire [    `MH_SAMPLE_W-1:0] rec_e,
+    input  wire [    `MH_SAMPLE_W-1:0] rec_max_abs,
+    input  wire                        rec_missing,
+    input  wire [      `MH_MODE_W-1:0] rec_mode,
+    input  wire                        norm_far_valid,
+    input  wire                        norm_far_active,
+    input  wire [  `MH_APB_DATA_W-1:0] cfg_dtd_geigel,
+    input  wire [  `MH_APB_DATA_W-1:0] cfg_dtd_ncc,
+    input  wire [  `MH_APB_DATA_W-1:0] cfg_epc_detect,
+    input  wire [  `MH_APB_DATA_W-1:0] cfg_epc_boost,
+    input  wire [  `MH_APB_DATA_W-1:0] cfg_diverge,
+    input  wire [  `MH_APB_DATA_W-1:0] cfg_fine_step,
+    input  wire [  `MH_APB_DATA_W-1:0] cfg_fine_rise,
+    output wire                        dtd_idle,
+    output wire                        dtd_done,
+    output wire [`MH_MAX_CHANNELS-1:0] dtd_freeze,
+    output wire [`MH_MAX_CHANNELS-1:0] dtd_boost,
+    output wire [`MH_MAX_CHANNELS-1:0] dtd_fine,
+    output wire                        dtd_clear_valid,
+    output wire [        `MH_CH_W-1:0] dtd_clear_channel,
+    output wire                        dtd_epc,
+    output wire                        dtd_diverge,
+    output wire                        dtd_stat_valid,
+    output wire [        `MH_CH_W-1:0] dtd_stat_channel,
+    output wire [  `MH_DTD_STAT_W-1:0] dtd_stat_erle
 );
 
   localparam integer Channels = `MH_MAX_CHANNELS;
@@ -52,19 +52,28 @@ module mh_dtd #(
   localparam integer LgW = `MH_DTD_LG_W;
   localparam integer WordW = `MH_DTD_WORD_W;
   localparam integer Words = `MH_DTD_WORDS;
-  localparam integer FieldW = 16;
+  localparam integer FieldW = `MH_DTD_FIELD_W;
   localparam integer Depth = Words * NUM_CHANNELS;
   localparam integer AddrW = $clog2(Depth);
-  localparam integer WordIndexW = 3;
+  localparam integer WordIndexW = $clog2(Words);
   localparam integer ChAddrW = AddrW - WordIndexW;
 
   // Configuration fields
-  localparam integer NccShiftLsb = 16;
-  localparam integer NccTrackLsb = 20;
-  localparam integer NccTrainedLsb = 24;
-  localparam integer TrainedW = 8;
+  localparam integer ThetaLsb = `MH_DTD_GEIGEL_THETA_LSB;
+  localparam integer HangoverLsb = `MH_DTD_GEIGEL_HANGOVER_LSB;
+  localparam integer NccT2Lsb = `MH_DTD_NCC_NCC_T2_LSB;
+  localparam integer NccShiftLsb = `MH_DTD_NCC_SMOOTH_LSB;
+  localparam integer NccTrackLsb = `MH_DTD_NCC_TRACK_LSB;
+  localparam integer NccTrainedLsb = `MH_DTD_NCC_TRAINED_LSB;
+  localparam integer TrainedW = `MH_DTD_NCC_TRAINED_W;
+  localparam integer DropLsb = `MH_EPC_DETECT_DROP_LSB;
+  localparam integer HoldLsb = `MH_EPC_DETECT_HOLD_LSB;
+  localparam integer BoostTimeLsb = `MH_EPC_BOOST_TIME_LSB;
+  localparam integer LimitLsb = `MH_DIVERGE_LIMIT_LSB;
+  localparam integer DivergeTimeLsb = `MH_DIVERGE_TIME_LSB;
+  localparam integer FineTimeLsb = `MH_FINE_STEP_TIME_LSB;
+  localparam integer RiseLsb = `MH_FINE_RISE_RISE_LSB;
   localparam integer DbFracW = 8;
-  localparam integer HighLsb = 16;
 
   // Multiplier widths
   localparam integer MulW = MantW + 1;
@@ -253,19 +262,19 @@ module mh_dtd #(
       missing_reg      <= rec_missing;
       mode_reg         <= rec_mode;
       fresh_record_reg <= fresh[rec_channel] || chan_restart[rec_channel];
-      theta_reg        <= cfg_dtd_geigel[FieldW-1:0];
-      hangover_reg     <= cfg_dtd_geigel[HighLsb+:FieldW];
-      ncc_t2_reg       <= cfg_dtd_ncc[FieldW-1:0];
+      theta_reg        <= cfg_dtd_geigel[ThetaLsb+:FieldW];
+      hangover_reg     <= cfg_dtd_geigel[HangoverLsb+:FieldW];
+      ncc_t2_reg       <= cfg_dtd_ncc[NccT2Lsb+:FieldW];
       smooth_reg       <= cfg_dtd_ncc[NccShiftLsb+:ShiftW];
       track_shift_reg  <= cfg_dtd_ncc[NccTrackLsb+:ShiftW];
       trained_db_reg   <= cfg_dtd_ncc[NccTrainedLsb+:TrainedW];
-      drop_reg         <= cfg_epc_detect[FieldW-1:0];
-      hold_reg         <= cfg_epc_detect[HighLsb+:FieldW];
-      boost_time_reg   <= cfg_epc_boost[HighLsb+:FieldW];
-      limit_reg        <= cfg_diverge[FieldW-1:0];
-      diverge_time_reg <= cfg_diverge[HighLsb+:FieldW];
-      fine_time_reg    <= cfg_fine_step[HighLsb+:FieldW];
-      rise_reg         <= cfg_fine_rise[FieldW-1:0];
+      drop_reg         <= cfg_epc_detect[DropLsb+:FieldW];
+      hold_reg         <= cfg_epc_detect[HoldLsb+:FieldW];
+      boost_time_reg   <= cfg_epc_boost[BoostTimeLsb+:FieldW];
+      limit_reg        <= cfg_diverge[LimitLsb+:FieldW];
+      diverge_time_reg <= cfg_diverge[DivergeTimeLsb+:FieldW];
+      fine_time_reg    <= cfg_fine_step[FineTimeLsb+:FieldW];
+      rise_reg         <= cfg_fine_rise[RiseLsb+:FieldW];
     end
   end
 

@@ -25,36 +25,37 @@ module mh_dtd_db #(
   localparam integer LgW = `MH_DTD_LG_W;
   localparam integer MulW = `MH_DTD_MANT_W + 1;
   localparam integer MulPW = 2 * MulW;
-  localparam integer FieldW = 16;
-  localparam integer DbW = MulPW - FieldW;
+  localparam integer DbW = `MH_DB_W;
+  localparam integer DbShift = 16;
+  localparam integer ScaledW = MulPW - DbShift;
   localparam [MulW-1:0] DbScale = 17'd49321;
   localparam [MulPW-1:0] DbRound = 34'h0_0000_8000;
-  localparam signed [DbW-1:0] DbMax = 18'sd32767;
-  localparam signed [DbW-1:0] DbMin = -18'sd32768;
+  localparam signed [ScaledW-1:0] DbMax = 18'sd32767;
+  localparam signed [ScaledW-1:0] DbMin = -18'sd32768;
 
-  reg  [   LgW-1:0] lg_pds_reg;
-  reg  [   LgW-1:0] lg_pes_reg;
-  reg  [   LgW-1:0] lg_px_reg;
-  reg  [FieldW-1:0] erle_reg;
-  reg  [FieldW-1:0] erl_reg;
-  wire [FieldW-1:0] db_value;
+  reg  [LgW-1:0] lg_pds_reg;
+  reg  [LgW-1:0] lg_pes_reg;
+  reg  [LgW-1:0] lg_px_reg;
+  reg  [DbW-1:0] erle_reg;
+  reg  [DbW-1:0] erl_reg;
+  wire [DbW-1:0] db_value;
 
   // Round and saturate a dB product to Q8.8
   // The rounding bits below the result are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  function [FieldW-1:0] db_round;
+  function [DbW-1:0] db_round;
     input [MulPW-1:0] value;
     reg [MulPW-1:0] rounded;
-    reg signed [DbW-1:0] scaled;
+    reg signed [ScaledW-1:0] scaled;
     begin
       rounded = value + DbRound;
-      scaled  = $signed(rounded[MulPW-1:FieldW]);
+      scaled  = $signed(rounded[MulPW-1:DbShift]);
       if (scaled > DbMax) begin
-        db_round = DbMax[FieldW-1:0];
+        db_round = DbMax[DbW-1:0];
       end else if (scaled < DbMin) begin
-        db_round = DbMin[FieldW-1:0];
+        db_round = DbMin[DbW-1:0];
       end else begin
-        db_round = scaled[FieldW-1:0];
+        db_round = scaled[DbW-1:0];
       end
     end
   endfunction

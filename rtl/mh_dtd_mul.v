@@ -11,7 +11,7 @@ module mh_dtd_mul #(
     input  wire        [    `MH_SAMPLE_W-1:0] y,
     input  wire        [    `MH_SAMPLE_W-1:0] rin,
     input  wire        [    `MH_SAMPLE_W-1:0] e,
-    input  wire        [                15:0] theta,
+    input  wire        [ `MH_DTD_FIELD_W-1:0] theta,
     input  wire        [    `MH_SAMPLE_W-1:0] max_abs,
     input  wire signed [    `MH_DTD_MANT_W:0] ncc_operand_a,
     input  wire signed [    `MH_DTD_MANT_W:0] ncc_operand_b,

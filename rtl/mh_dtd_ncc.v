@@ -7,7 +7,7 @@ module mh_dtd_ncc #(
 ) (
     input  wire                               clk,
     input  wire       [           STEP_W-1:0] step,
-    input  wire       [                 15:0] ncc_t2,
+    input  wire       [  `MH_DTD_FIELD_W-1:0] ncc_t2,
     input  wire       [   `MH_DTD_MANT_W-1:0] mant,
     input  wire       [   `MH_DTD_LEAD_W-1:0] lead,
     input  wire                               zero,
@@ -27,11 +27,12 @@ module mh_dtd_ncc #(
   localparam integer MantW = `MH_DTD_MANT_W;
   localparam integer LeadW = `MH_DTD_LEAD_W;
   localparam integer ProductW = `MH_DTD_PRODUCT_W;
-  localparam integer FieldW = 16;
+  localparam integer HalfW = ProductW / 2;
   localparam integer MulW = MantW + 1;
   localparam integer RhsW = 48;
   localparam integer AlignW = RhsW + 1;
   localparam integer KW = 9;
+  localparam integer LeftW = 5;
   localparam integer RightW = 6;
   localparam signed [KW-1:0] KBase = 16;
   localparam signed [KW-1:0] KLeftLimit = 18;
@@ -74,11 +75,11 @@ module mh_dtd_ncc #(
         operand_b = {1'b0, ma_reg};
       end
       StepMulHigh: begin
-        operand_a = {1'b0, tm_reg[ProductW-1:FieldW]};
+        operand_a = {1'b0, tm_reg[ProductW-1:HalfW]};
         operand_b = {1'b0, my_reg};
       end
       StepMulLow: begin
-        operand_a = {1'b0, tm_reg[FieldW-1:0]};
+        operand_a = {1'b0, tm_reg[HalfW-1:0]};
         operand_b = {1'b0, my_reg};
       end
       default: begin
@@ -119,7 +120,7 @@ module mh_dtd_ncc #(
       rhs_high_reg <= product;
     end
     if (step == StepRhs) begin
-      rhs_reg <= {rhs_high_reg, {FieldW{1'b0}}} + {{(RhsW - ProductW) {1'b0}}, product};
+      rhs_reg <= {rhs_high_reg, {HalfW{1'b0}}} + {{(RhsW - ProductW) {1'b0}}, product};
     end
   end
 
@@ -127,14 +128,14 @@ module mh_dtd_ncc #(
   // A right shift of lhs is exact when no one is shifted out, and otherwise
   // the comparison becomes strict. Beyond the clamps the outcome no longer
   // depends on k.
-  assign right_amount = (k_reg <= KRightLimit) ? RightMax : 6'd0 - k_reg[RightW-1:0];
+  assign right_amount = (k_reg <= KRightLimit) ? RightMax : {RightW{1'b0}} - k_reg[RightW-1:0];
   assign lost_bits = lhs_reg << (RightMax - right_amount);
 
   always @(posedge clk) begin
     if (step == StepAlign) begin
       k_over_reg <= (k_reg >= KLeftLimit);
       if (k_reg >= 0) begin
-        left_reg <= {{(AlignW - ProductW) {1'b0}}, lhs_reg} << k_reg[4:0];
+        left_reg <= {{(AlignW - ProductW) {1'b0}}, lhs_reg} << k_reg[LeftW-1:0];
         lost_reg <= 1'b0;
       end else begin
         left_reg <= {{(AlignW - ProductW) {1'b0}}, lhs_reg} >> right_amount;

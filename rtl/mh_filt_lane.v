@@ -37,6 +37,11 @@ module mh_filt_lane (
   localparam integer CoefFrac = 23;
   localparam integer WeightedW = 2 * SampleW;
 
+  // Operand delays in cycles
+  localparam integer InputDelay = 3;
+  localparam integer CoefDelay = 5;
+  localparam integer SampleDelay = 6;
+
   localparam [CoefW-1:0] CoefMax = {1'b0, {(CoefW - 1) {1'b1}}};
   localparam [CoefW-1:0] CoefMin = {1'b1, {(CoefW - 1) {1'b0}}};
   localparam signed [SumW-1:0] RoundBit = 1;
@@ -56,9 +61,9 @@ module mh_filt_lane (
   reg [SampleW-1:0] sample_abs_line_reg;
   reg [WeightedW-1:0] weighted_reg;
 
-  reg [CoefW-1:0] coef_line_reg[0:4];
-  reg [SampleW-1:0] input_line_reg[0:2];
-  reg [SampleW-1:0] sample_line_reg[0:5];
+  reg [CoefW-1:0] coef_line_reg[0:CoefDelay-1];
+  reg [SampleW-1:0] input_line_reg[0:InputDelay-1];
+  reg [SampleW-1:0] sample_line_reg[0:SampleDelay-1];
 
   wire [CoefW-1:0] magnitude_next;
   wire signed [ScaledW-1:0] scaled_full;
@@ -82,13 +87,13 @@ module mh_filt_lane (
     coef_line_reg[0]   <= in_coef;
     input_line_reg[0]  <= in_input;
     sample_line_reg[0] <= in_sample;
-    for (stage = 1; stage < 5; stage = stage + 1) begin
+    for (stage = 1; stage < CoefDelay; stage = stage + 1) begin
       coef_line_reg[stage] <= coef_line_reg[stage-1];
     end
-    for (stage = 1; stage < 3; stage = stage + 1) begin
+    for (stage = 1; stage < InputDelay; stage = stage + 1) begin
       input_line_reg[stage] <= input_line_reg[stage-1];
     end
-    for (stage = 1; stage < 6; stage = stage + 1) begin
+    for (stage = 1; stage < SampleDelay; stage = stage + 1) begin
       sample_line_reg[stage] <= sample_line_reg[stage-1];
     end
   end
@@ -105,7 +110,7 @@ module mh_filt_lane (
   assign gain_next = gain_in_range ? gain_sum[CoefW-1:0] : (gain_sum[CoefW] ? CoefMin : CoefMax);
 
   // Multiply the gain by the update input
-  assign step_product_next = $signed(gain_reg) * $signed(input_line_reg[2]);
+  assign step_product_next = $signed(gain_reg) * $signed(input_line_reg[InputDelay-1]);
 
   // Shift by s, keeping one fraction bit for the rounding
   assign shifted_next = $signed({step_product_reg, 1'b0}) >>> step_shift;
@@ -114,7 +119,7 @@ module mh_filt_lane (
   // The rounding half rides in as a carry. With w = 2v >>> s, the sum
   // (2h + w + 1) >>> 1 equals h + r for every s, including s = 0.
   assign coef_sum = $signed(
-      {{(SumW - CoefW - 1) {coef_line_reg[4][CoefW-1]}}, coef_line_reg[4], 1'b0}
+      {{(SumW - CoefW - 1) {coef_line_reg[CoefDelay-1][CoefW-1]}}, coef_line_reg[CoefDelay-1], 1'b0}
   ) + $signed(
       {shifted_reg[ShiftedW-1], shifted_reg}
   ) + RoundBit;
@@ -124,10 +129,11 @@ module mh_filt_lane (
       (coef_half[HalfW-1] ? CoefMin : CoefMax);
 
   // Select the coefficient of the pass mode
-  assign coef_new_next = sel_update ? coef_adapted : (sel_keep ? coef_line_reg[4] : {CoefW{1'b0}});
+  assign coef_new_next = sel_update ? coef_adapted :
+      (sel_keep ? coef_line_reg[CoefDelay-1] : {CoefW{1'b0}});
 
   // Multiply the new coefficient by the sample
-  assign product_next = $signed(coef_new_reg) * $signed(sample_line_reg[5]);
+  assign product_next = $signed(coef_new_reg) * $signed(sample_line_reg[SampleDelay-1]);
 
   // Weight the sample magnitude
   assign product_magnitude = product_reg[ProductW-1] ? (~product_reg + 1'b1) : product_reg;
@@ -147,8 +153,8 @@ module mh_filt_lane (
   always @(posedge clk) begin
     product_reg <= product_next;
     coef_abs_reg <= coef_new_reg[CoefW-1] ? (~coef_new_reg + 1'b1) : coef_new_reg;
-    sample_abs_reg <= sample_line_reg[5][SampleW-1] ?
-        (~sample_line_reg[5] + 1'b1) : sample_line_reg[5];
+    sample_abs_reg <= sample_line_reg[SampleDelay-1][SampleW-1] ?
+        (~sample_line_reg[SampleDelay-1] + 1'b1) : sample_line_reg[SampleDelay-1];
     product_high_reg <= product_magnitude[CoefFrac+SampleW-1:CoefFrac];
     sample_abs_line_reg <= sample_abs_reg;
     weighted_reg <= weighted_next;

@@ -59,7 +59,7 @@ module mh_frame #(
     output wire                          frame_accept,
     output wire                          frame_reject,
     output wire                          frame_load_valid,
-    output wire [       `MH_COUNT_W-1:0] frame_load,
+    output wire [  `MH_FRAME_LOAD_W-1:0] frame_load,
     output wire                          engine_busy,
     output wire                          underrun_valid,
     output wire [2*`MH_MAX_CHANNELS-1:0] underrun_map,
@@ -91,9 +91,10 @@ module mh_frame #(
 
   // Engine accounting constants
   localparam integer PendingW = `MH_TUSER_W + 1;
+  localparam integer LoadW = `MH_FRAME_LOAD_W;
   localparam [PendingW-1:0] PendingOne = {{(PendingW - 1) {1'b0}}, 1'b1};
-  localparam [`MH_COUNT_W-1:0] LoadOne = {{(`MH_COUNT_W - 1) {1'b0}}, 1'b1};
-  localparam [`MH_COUNT_W-1:0] LoadMax = {`MH_COUNT_W{1'b1}};
+  localparam [LoadW-1:0] LoadOne = {{(LoadW - 1) {1'b0}}, 1'b1};
+  localparam [LoadW-1:0] LoadMax = {LoadW{1'b1}};
 
   reg                           strobe_reg;
   reg                           half_reg;
@@ -102,7 +103,7 @@ module mh_frame #(
   reg                           running_reg;
   reg  [          PendingW-1:0] sout_pending_reg;
   reg  [          PendingW-1:0] sout_pending_next;
-  reg  [       `MH_COUNT_W-1:0] load_count_reg;
+  reg  [             LoadW-1:0] load_count_reg;
   reg                           slot_run_reg;
   reg  [             SlotW-1:0] slot_wait_reg;
   reg  [       `MH_TUSER_W-1:0] slot_entry_reg;
@@ -178,7 +179,7 @@ module mh_frame #(
       sout_pending_reg <= {PendingW{1'b0}};
       busy_reg <= 1'b0;
       running_reg <= 1'b0;
-      load_count_reg <= {`MH_COUNT_W{1'b0}};
+      load_count_reg <= {LoadW{1'b0}};
     end else begin
       sout_pending_reg <= sout_pending_next;
       if (accept) begin

@@ -77,38 +77,38 @@ module mh_lec #(
   endgenerate
 
   // Active configuration
-  wire [                  31:0] cfg_enable;
-  wire [                  31:0] cfg_wideband;
-  wire [                  31:0] cfg_freeze;
-  wire [                  31:0] cfg_bypass;
+  wire [  `MH_MAX_CHANNELS-1:0] cfg_enable;
+  wire [  `MH_MAX_CHANNELS-1:0] cfg_wideband;
+  wire [  `MH_MAX_CHANNELS-1:0] cfg_freeze;
+  wire [  `MH_MAX_CHANNELS-1:0] cfg_bypass;
   wire [          `MH_MU_W-1:0] cfg_mu;
   wire [          `MH_KA_W-1:0] cfg_ka;
-  wire [                  31:0] cfg_delta;
-  wire [                  31:0] cfg_eps;
-  wire [                  31:0] cfg_far_floor;
-  wire [                  31:0] cfg_nlp_enable;
-  wire [                  31:0] cfg_tone_enable;
-  wire [                  31:0] cfg_dtd_geigel;
-  wire [                  31:0] cfg_dtd_ncc;
-  wire [                  31:0] cfg_epc_detect;
-  wire [                  31:0] cfg_epc_boost;
-  wire [                  31:0] cfg_diverge;
-  wire [                  31:0] cfg_fine_step;
-  wire [                  31:0] cfg_fine_rise;
-  wire [                  31:0] cfg_nlp_gate;
-  wire [                  31:0] cfg_nlp_ramp;
-  wire [                  31:0] cfg_nlp_background;
-  wire [                  31:0] cfg_nlp_cng;
-  wire [                  31:0] cfg_tone_coef;
-  wire [                  31:0] cfg_tone_block;
-  wire [                  31:0] cfg_tone_level;
-  wire [                  31:0] cfg_tone_timing;
-  wire [                  31:0] cfg_tone_rot_nb;
-  wire [                  31:0] cfg_tone_rot_wb;
-  wire [                  31:0] cfg_tone_release;
-  wire [                  31:0] cfg_tone_sine;
-  wire [                  31:0] chan_restart;
-  wire [                  31:0] chan_clear;
+  wire [    `MH_APB_DATA_W-1:0] cfg_delta;
+  wire [    `MH_APB_DATA_W-1:0] cfg_eps;
+  wire [    `MH_APB_DATA_W-1:0] cfg_far_floor;
+  wire [  `MH_MAX_CHANNELS-1:0] cfg_nlp_enable;
+  wire [  `MH_MAX_CHANNELS-1:0] cfg_tone_enable;
+  wire [    `MH_APB_DATA_W-1:0] cfg_dtd_geigel;
+  wire [    `MH_APB_DATA_W-1:0] cfg_dtd_ncc;
+  wire [    `MH_APB_DATA_W-1:0] cfg_epc_detect;
+  wire [    `MH_APB_DATA_W-1:0] cfg_epc_boost;
+  wire [    `MH_APB_DATA_W-1:0] cfg_diverge;
+  wire [    `MH_APB_DATA_W-1:0] cfg_fine_step;
+  wire [    `MH_APB_DATA_W-1:0] cfg_fine_rise;
+  wire [    `MH_APB_DATA_W-1:0] cfg_nlp_gate;
+  wire [    `MH_APB_DATA_W-1:0] cfg_nlp_ramp;
+  wire [    `MH_APB_DATA_W-1:0] cfg_nlp_background;
+  wire [    `MH_APB_DATA_W-1:0] cfg_nlp_cng;
+  wire [    `MH_APB_DATA_W-1:0] cfg_tone_coef;
+  wire [    `MH_APB_DATA_W-1:0] cfg_tone_block;
+  wire [    `MH_APB_DATA_W-1:0] cfg_tone_level;
+  wire [    `MH_APB_DATA_W-1:0] cfg_tone_timing;
+  wire [    `MH_APB_DATA_W-1:0] cfg_tone_rot_nb;
+  wire [    `MH_APB_DATA_W-1:0] cfg_tone_rot_wb;
+  wire [    `MH_APB_DATA_W-1:0] cfg_tone_release;
+  wire [    `MH_APB_DATA_W-1:0] cfg_tone_sine;
+  wire [  `MH_MAX_CHANNELS-1:0] chan_restart;
+  wire [  `MH_MAX_CHANNELS-1:0] chan_clear;
 
   // Job bus
   wire                          job_valid;
@@ -187,16 +187,16 @@ module mh_lec #(
   // Statistics
   wire                          stat_valid;
   wire [          `MH_CH_W-1:0] stat_channel;
-  wire [                  31:0] stat_power;
-  wire [                  31:0] stat_l1;
+  wire [    `MH_APB_DATA_W-1:0] stat_power;
+  wire [    `MH_APB_DATA_W-1:0] stat_l1;
   wire [       `MH_STATE_W-1:0] stat_state;
 
   // Double-talk detector
   wire                          dtd_idle;
   wire                          dtd_done;
-  wire [                  31:0] dtd_freeze;
-  wire [                  31:0] dtd_boost;
-  wire [                  31:0] dtd_fine;
+  wire [  `MH_MAX_CHANNELS-1:0] dtd_freeze;
+  wire [  `MH_MAX_CHANNELS-1:0] dtd_boost;
+  wire [  `MH_MAX_CHANNELS-1:0] dtd_fine;
   wire                          dtd_clear_valid;
   wire [          `MH_CH_W-1:0] dtd_clear_channel;
   wire                          norm_far_valid;
@@ -211,8 +211,8 @@ module mh_lec #(
   // Tone disabler
   wire                          tone_idle;
   wire                          tone_done;
-  wire [                  31:0] tone_disable;
-  wire [                  31:0] tone_nlp_off;
+  wire [  `MH_MAX_CHANNELS-1:0] tone_disable;
+  wire [  `MH_MAX_CHANNELS-1:0] tone_nlp_off;
   wire                          tone_answer;
   wire                          tone_reversal;
   wire                          tone_stat_valid;

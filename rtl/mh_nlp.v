@@ -6,10 +6,10 @@ module mh_nlp #(
     parameter integer NUM_CHANNELS = 32,
     parameter integer MAX_TAPS = 1024
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire [31:0] chan_restart,
-    input wire        frame_accept,
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire [`MH_MAX_CHANNELS-1:0] chan_restart,
+    input wire                        frame_accept,
 
     // Record
     input  wire                    rec_taken,
@@ -24,23 +24,23 @@ module mh_nlp #(
     output wire                    nlp_busy,
 
     // Other tail units
-    input wire                norm_far_valid,
-    input wire                norm_far_active,
-    input wire                dtd_stat_valid,
-    input wire [`MH_CH_W-1:0] dtd_stat_channel,
-    input wire [        31:0] dtd_stat_erle,
-    input wire [        31:0] dtd_freeze,
-    input wire                tone_done,
-    input wire [        31:0] tone_nlp_off,
+    input wire                        norm_far_valid,
+    input wire                        norm_far_active,
+    input wire                        dtd_stat_valid,
+    input wire [        `MH_CH_W-1:0] dtd_stat_channel,
+    input wire [      `MH_ERLE_W-1:0] dtd_stat_erle,
+    input wire [`MH_MAX_CHANNELS-1:0] dtd_freeze,
+    input wire                        tone_done,
+    input wire [`MH_MAX_CHANNELS-1:0] tone_nlp_off,
 
     // Configuration
-    input wire [31:0] cfg_nlp_enable,
-    input wire [31:0] cfg_nlp_gate,
-    input wire [31:0] cfg_nlp_ramp,
+    input wire [`MH_MAX_CHANNELS-1:0] cfg_nlp_enable,
+    input wire [  `MH_APB_DATA_W-1:0] cfg_nlp_gate,
+    input wire [  `MH_APB_DATA_W-1:0] cfg_nlp_ramp,
     // Reserved register bits are not used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [31:0] cfg_nlp_background,
-    input wire [31:0] cfg_nlp_cng,
+    input wire [  `MH_APB_DATA_W-1:0] cfg_nlp_background,
+    input wire [  `MH_APB_DATA_W-1:0] cfg_nlp_cng,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Low-priority reciprocal
@@ -75,6 +75,8 @@ module mh_nlp #(
   localparam integer WordW = `MH_NLP_WORD_W;
   localparam integer WordIdxW = `MH_NLP_WORD_IDX_W;
   localparam integer StepW = `MH_NLP_STEP_W;
+  localparam integer ErleW = `MH_ERLE_W;
+  localparam integer DataW = `MH_APB_DATA_W;
   localparam integer CoefSetW = CoefW * Order;
   localparam integer CoefHalfW = CoefSetW / 2;
   localparam integer AcfSetW = AcfW * (Order + 1);
@@ -86,12 +88,14 @@ module mh_nlp #(
   localparam [Channels-1:0] ChannelMask = {Channels{1'b1}} >> (Channels - NUM_CHANNELS);
 
   // Configuration fields
-  localparam integer SmoothW = 8;
-  localparam integer QualifyLsb = 16;
-  localparam integer QualifyW = 16;
-  localparam integer SeedW = 16;
-  localparam [31:0] ResetBackground = `MH_RESET_NLP_BACKGROUND;
-  localparam [31:0] ResetCng = `MH_RESET_NLP_CNG;
+  localparam integer SmoothLsb = `MH_NLP_BACKGROUND_SMOOTH_LSB;
+  localparam integer SmoothW = `MH_NLP_BACKGROUND_SMOOTH_W;
+  localparam integer QualifyLsb = `MH_NLP_BACKGROUND_MIN_QUALIFY_LSB;
+  localparam integer QualifyW = `MH_NLP_BACKGROUND_MIN_QUALIFY_W;
+  localparam integer SeedLsb = `MH_NLP_CNG_SEED_LSB;
+  localparam integer SeedW = `MH_NLP_CNG_SEED_W;
+  localparam [DataW-1:0] ResetBackground = `MH_RESET_NLP_BACKGROUND;
+  localparam [DataW-1:0] ResetCng = `MH_RESET_NLP_CNG;
 
   // Record sequence
   localparam integer StateW = 3;
@@ -140,7 +144,7 @@ module mh_nlp #(
   reg                     far_reg;
   reg                     dtd_got_reg;
   reg                     dt_reg;
-  reg  [            31:0] erle_reg;
+  reg  [       ErleW-1:0] erle_reg;
   reg                     tone_got_reg;
   reg                     off_reg;
   wire [         ChW-1:0] tone_channel;
@@ -207,11 +211,12 @@ module mh_nlp #(
 
   // Configuration copies
   reg  [    Channels-1:0] cfg_enable_reg;
-  reg  [            31:0] cfg_gate_reg;
-  reg  [            31:0] cfg_ramp_reg;
+  reg  [       DataW-1:0] cfg_gate_reg;
+  reg  [       DataW-1:0] cfg_ramp_reg;
   reg  [    QualifyW-1:0] cfg_qualify_reg;
   reg  [     SmoothW-1:0] cfg_smooth_reg;
   reg  [       SeedW-1:0] cfg_seed_reg;
+  wire [       SeedW-1:0] seed_field;
   wire [       SeedW-1:0] cfg_seed;
 
   // Step through a record
@@ -297,7 +302,7 @@ module mh_nlp #(
       far_reg      <= 1'b0;
       dtd_got_reg  <= 1'b0;
       dt_reg       <= 1'b0;
-      erle_reg     <= 32'd0;
+      erle_reg     <= {ErleW{1'b0}};
       tone_got_reg <= 1'b0;
       off_reg      <= 1'b0;
     end else begin
@@ -517,8 +522,8 @@ module mh_nlp #(
   // The active configuration changes only at the end of T0 and no record is
   // taken before T0+2, so every record sees the copy settled. The copy gives
   // the configuration from mh_regs a whole cycle to the record datapath.
-  assign cfg_seed = (cfg_nlp_cng[SeedW-1:0] == {SeedW{1'b0}}) ? {{(SeedW - 1) {1'b0}}, 1'b1} :
-      cfg_nlp_cng[SeedW-1:0];
+  assign seed_field = cfg_nlp_cng[SeedLsb+:SeedW];
+  assign cfg_seed   = (seed_field == {SeedW{1'b0}}) ? {{(SeedW - 1) {1'b0}}, 1'b1} : seed_field;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -526,14 +531,14 @@ module mh_nlp #(
       cfg_gate_reg    <= `MH_RESET_NLP_GATE;
       cfg_ramp_reg    <= `MH_RESET_NLP_RAMP;
       cfg_qualify_reg <= ResetBackground[QualifyLsb+:QualifyW];
-      cfg_smooth_reg  <= ResetBackground[SmoothW-1:0];
-      cfg_seed_reg    <= ResetCng[SeedW-1:0];
+      cfg_smooth_reg  <= ResetBackground[SmoothLsb+:SmoothW];
+      cfg_seed_reg    <= ResetCng[SeedLsb+:SeedW];
     end else begin
       cfg_enable_reg  <= cfg_nlp_enable & ChannelMask;
       cfg_gate_reg    <= cfg_nlp_gate;
       cfg_ramp_reg    <= cfg_nlp_ramp;
       cfg_qualify_reg <= cfg_nlp_background[QualifyLsb+:QualifyW];
-      cfg_smooth_reg  <= cfg_nlp_background[SmoothW-1:0];
+      cfg_smooth_reg  <= cfg_nlp_background[SmoothLsb+:SmoothW];
       cfg_seed_reg    <= cfg_seed;
     end
   end
@@ -609,6 +614,7 @@ module mh_nlp #(
   assign sout_wr_data = sout;
   assign nlp_stat_valid = sout_valid_reg;
   assign nlp_stat_channel = channel_reg;
-  assign nlp_stat_state = {fit_rec_reg, gate};
+  assign nlp_stat_state[`MH_NLP_STATE_GATE] = gate;
+  assign nlp_stat_state[`MH_NLP_STATE_FIT] = fit_rec_reg;
 
 endmodule

@@ -21,21 +21,21 @@ module mh_nlp_path #(
     input wire [`MH_NLP_STEP_W-1:0] step,
 
     // Record
-    input wire [`MH_SAMPLE_W-1:0] rec_e,
-    input wire [`MH_SAMPLE_W-1:0] rec_d,
-    input wire                    rec_missing,
-    input wire                    rec_disable,
-    input wire                    rec_wideband,
-    input wire                    rec_fresh,
-    input wire                    rec_fit,
-    input wire                    far,
-    input wire                    double_talk,
-    input wire [  `MH_ERLE_W-1:0] erle,
-    input wire                    nlp_off,
-    input wire                    nlp_enable,
-    input wire [            31:0] cfg_nlp_gate,
-    input wire [            31:0] cfg_nlp_ramp,
-    input wire [             7:0] cfg_smooth,
+    input wire [               `MH_SAMPLE_W-1:0] rec_e,
+    input wire [               `MH_SAMPLE_W-1:0] rec_d,
+    input wire                                   rec_missing,
+    input wire                                   rec_disable,
+    input wire                                   rec_wideband,
+    input wire                                   rec_fresh,
+    input wire                                   rec_fit,
+    input wire                                   far,
+    input wire                                   double_talk,
+    input wire [                 `MH_ERLE_W-1:0] erle,
+    input wire                                   nlp_off,
+    input wire                                   nlp_enable,
+    input wire [             `MH_APB_DATA_W-1:0] cfg_nlp_gate,
+    input wire [             `MH_APB_DATA_W-1:0] cfg_nlp_ramp,
+    input wire [`MH_NLP_BACKGROUND_SMOOTH_W-1:0] cfg_smooth,
 
     // Block handed to the refit
     output wire [`MH_NLP_ACF_W*(`MH_NLP_ORDER+1)-1:0] block_acf,
@@ -64,7 +64,7 @@ module mh_nlp_path #(
   localparam integer WordW = `MH_NLP_WORD_W;
   localparam integer StepW = `MH_NLP_STEP_W;
   localparam integer WordIdxW = `MH_NLP_WORD_IDX_W;
-  localparam integer LagW = 3;
+  localparam integer LagW = `MH_NLP_LAG_W;
   localparam integer OpAW = GainW + 1;
   localparam integer OpBW = SampleW + 1;
   localparam integer OpLowW = NoiseFracW + 1;

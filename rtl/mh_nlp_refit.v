@@ -5,72 +5,73 @@
 module mh_nlp_refit #(
     parameter integer NUM_CHANNELS = 32
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        start,
-    input  wire [        `MH_CH_W-1:0] start_channel,
-    input  wire [               279:0] start_acf,
-    input  wire [                 7:0] start_count,
-    input  wire [                42:0] start_bg,
-    input  wire [                15:0] start_min_qualify,
-    input  wire                        start_shaped,
-    output wire                        busy,
-    output wire                        done,
-    output wire [        `MH_CH_W-1:0] done_channel,
-    output wire                        done_ok,
-    output wire [               125:0] done_coef,
-    output wire [                23:0] done_gain,
-    output wire                        done_shaped,
-    output wire                        lp_recip_req,
-    output wire [  `MH_RECIP_IN_W-1:0] lp_recip_in,
-    input  wire                        lp_recip_ready,
-    input  wire                        lp_recip_valid,
-    input  wire [`MH_RECIP_MANT_W-1:0] lp_recip_mant,
-    input  wire [ `MH_RECIP_EXP_W-1:0] lp_recip_exp
+    input  wire                                        clk,
+    input  wire                                        rst_n,
+    input  wire                                        start,
+    input  wire [                        `MH_CH_W-1:0] start_channel,
+    input  wire [ `MH_NLP_ACF_W*(`MH_NLP_ORDER+1)-1:0] start_acf,
+    input  wire [                 `MH_NLP_COUNT_W-1:0] start_count,
+    input  wire [                 `MH_NLP_POWER_W-1:0] start_bg,
+    input  wire [`MH_NLP_BACKGROUND_MIN_QUALIFY_W-1:0] start_min_qualify,
+    input  wire                                        start_shaped,
+    output wire                                        busy,
+    output wire                                        done,
+    output wire [                        `MH_CH_W-1:0] done_channel,
+    output wire                                        done_ok,
+    output wire [    `MH_NLP_COEF_W*`MH_NLP_ORDER-1:0] done_coef,
+    output wire [                  `MH_NLP_GAIN_W-1:0] done_gain,
+    output wire                                        done_shaped,
+    output wire                                        lp_recip_req,
+    output wire [                  `MH_RECIP_IN_W-1:0] lp_recip_in,
+    input  wire                                        lp_recip_ready,
+    input  wire                                        lp_recip_valid,
+    input  wire [                `MH_RECIP_MANT_W-1:0] lp_recip_mant,
+    input  wire [                 `MH_RECIP_EXP_W-1:0] lp_recip_exp
 );
 
   localparam integer ChW = `MH_CH_W;
   localparam integer MantW = `MH_RECIP_MANT_W;
 
   // Block handed over by the processor
-  localparam integer Lags = 7;
-  localparam integer Order = 6;
-  localparam integer CountW = 8;
-  localparam integer QualifyW = 16;
-  localparam integer BgW = 43;
+  localparam integer Order = `MH_NLP_ORDER;
+  localparam integer Lags = Order + 1;
+  localparam integer CountW = `MH_NLP_COUNT_W;
+  localparam integer QualifyW = `MH_NLP_BACKGROUND_MIN_QUALIFY_W;
+  localparam integer BgW = `MH_NLP_POWER_W;
 
   // Normalized autocorrelation, r[0] in [2^22, 2^23) before the correction
   localparam integer NormW = 25;
-  localparam integer AvgW = 24;
+  localparam integer AvgW = `MH_NLP_AVG_W;
   localparam integer CorrectShift = 9;
 
   // Levinson-Durbin values
   localparam integer FracBits = 15;
-  localparam integer CoefW = 21;
-  localparam integer ReflW = 16;
+  localparam integer CoefW = `MH_NLP_COEF_W;
+  localparam integer ReflW = `MH_NLP_REFL_W;
   localparam integer SumW = 48;
   localparam integer AccW = 32;
-  localparam integer HalfW = 16;
+  localparam integer HalfW = AccW / 2;
+  localparam integer QuotProdW = `MH_NLP_QUOT_PRODUCT_W;
   localparam integer UpdateProdW = ReflW + CoefW;
   localparam integer SquareW = 2 * FracBits;
   localparam integer FactorShift = 14;
   localparam integer FactorW = 17;
-  localparam integer EnergyW = 24;
-  localparam integer RhoW = 17;
+  localparam integer EnergyW = `MH_NLP_FIT_ENERGY_W;
+  localparam integer RhoW = `MH_NLP_RHO_W;
   localparam integer ScaleShift = 16;
-  localparam integer OrderW = 3;
-  localparam integer IndexW = 3;
+  localparam integer OrderW = `MH_NLP_LAG_W;
+  localparam integer IndexW = `MH_NLP_LAG_W;
 
   // Shared multiplier, 25 x 25 signed
   localparam integer MulW = 25;
   localparam integer ProdW = 2 * MulW;
 
   // Excitation gain
-  localparam integer GainW = 24;
+  localparam integer GainW = `MH_NLP_GAIN_W;
   localparam integer TripleW = RhoW + 1;
   localparam integer BgSplit = 24;
   localparam integer BgHighW = BgW - BgSplit;
-  localparam integer GainProdW = 42;
+  localparam integer GainProdW = `MH_NLP_GAIN_PRODUCT_W;
   localparam integer RootCountW = 5;
   localparam [RootCountW-1:0] RootLast = GainW[RootCountW-1:0] - 1'b1;
 
@@ -492,7 +493,7 @@ module mh_nlp_refit #(
       .mant(mant),
       .low_valid(take_quot_low),
       .high_valid(take_quot_high),
-      .product(product_reg[2*HalfW-1:0]),
+      .product(product_reg[QuotProdW-1:0]),
       .scale(state_reg == StateShift),
       .negate(state_reg == StateGuard),
       .guard_ok(guard_ok),

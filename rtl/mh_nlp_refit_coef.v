@@ -1,25 +1,27 @@
 // Refit predictor coefficients
 
+`include "mh_defs.vh"
+
 module mh_nlp_refit_coef (
     input wire clk,
 
     // Clear, then one order at a time
-    input  wire         clear,
-    input  wire         install,
-    input  wire [  2:0] order,
-    input  wire [ 15:0] refl,
-    input  wire         update_valid,
-    input  wire [  2:0] update_index,
-    input  wire [ 36:0] product,
-    output wire [125:0] coef,
-    output wire [125:0] base
+    input  wire                                     clear,
+    input  wire                                     install,
+    input  wire [                `MH_NLP_LAG_W-1:0] order,
+    input  wire [               `MH_NLP_REFL_W-1:0] refl,
+    input  wire                                     update_valid,
+    input  wire [                `MH_NLP_LAG_W-1:0] update_index,
+    input  wire [`MH_NLP_REFL_W+`MH_NLP_COEF_W-1:0] product,
+    output wire [ `MH_NLP_COEF_W*`MH_NLP_ORDER-1:0] coef,
+    output wire [ `MH_NLP_COEF_W*`MH_NLP_ORDER-1:0] base
 );
 
-  localparam integer Order = 6;
-  localparam integer IndexW = 3;
+  localparam integer Order = `MH_NLP_ORDER;
+  localparam integer IndexW = `MH_NLP_LAG_W;
   localparam integer FracBits = 15;
-  localparam integer CoefW = 21;
-  localparam integer ReflW = 16;
+  localparam integer CoefW = `MH_NLP_COEF_W;
+  localparam integer ReflW = `MH_NLP_REFL_W;
   localparam integer UpdateProdW = ReflW + CoefW;
   localparam integer UpdateW = UpdateProdW + 1;
   localparam integer UpdateOutW = UpdateW - FracBits;

@@ -1,32 +1,34 @@
 // Comfort-noise excitation gain
 
+`include "mh_defs.vh"
+
 module mh_nlp_refit_gain (
     input wire clk,
 
     // Radicand (3 * B * rho) >> 14 from two partial products
-    input  wire        triple_load,
-    input  wire [16:0] rho,
-    output wire [17:0] triple,
-    input  wire        low_valid,
-    input  wire        high_valid,
-    input  wire [41:0] product,
+    input  wire                              triple_load,
+    input  wire [         `MH_NLP_RHO_W-1:0] rho,
+    output wire [           `MH_NLP_RHO_W:0] triple,
+    input  wire                              low_valid,
+    input  wire                              high_valid,
+    input  wire [`MH_NLP_GAIN_PRODUCT_W-1:0] product,
 
     // Square root, one bit per step
-    input  wire        root_clear,
-    input  wire        root_step,
-    output wire [23:0] root
+    input  wire                      root_clear,
+    input  wire                      root_step,
+    output wire [`MH_NLP_GAIN_W-1:0] root
 );
 
-  localparam integer RhoW = 17;
+  localparam integer RhoW = `MH_NLP_RHO_W;
   localparam integer TripleW = RhoW + 1;
-  localparam integer BgW = 43;
+  localparam integer BgW = `MH_NLP_POWER_W;
   localparam integer BgSplit = 24;
   localparam integer BgHighW = BgW - BgSplit;
   localparam integer GainShift = 14;
   localparam integer GainLowW = BgSplit + TripleW - GainShift;
   localparam integer GainHighW = BgHighW + TripleW;
   localparam integer GainHighShift = BgSplit - GainShift;
-  localparam integer GainW = 24;
+  localparam integer GainW = `MH_NLP_GAIN_W;
   localparam integer RadW = 2 * GainW;
   localparam integer RemW = GainW + 1;
 

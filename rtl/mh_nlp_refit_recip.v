@@ -7,34 +7,35 @@ module mh_nlp_refit_recip (
     input wire rst_n,
 
     // Reciprocal of E, one per order
-    input  wire                        request,
-    input  wire [                23:0] energy,
-    output wire                        lp_recip_req,
-    output wire [  `MH_RECIP_IN_W-1:0] lp_recip_in,
-    input  wire                        lp_recip_ready,
-    input  wire                        lp_recip_valid,
-    input  wire [`MH_RECIP_MANT_W-1:0] lp_recip_mant,
-    input  wire [ `MH_RECIP_EXP_W-1:0] lp_recip_exp,
-    output wire                        have,
-    output wire [`MH_RECIP_MANT_W-1:0] mant,
+    input  wire                            request,
+    input  wire [`MH_NLP_FIT_ENERGY_W-1:0] energy,
+    output wire                            lp_recip_req,
+    output wire [      `MH_RECIP_IN_W-1:0] lp_recip_in,
+    input  wire                            lp_recip_ready,
+    input  wire                            lp_recip_valid,
+    input  wire [    `MH_RECIP_MANT_W-1:0] lp_recip_mant,
+    input  wire [     `MH_RECIP_EXP_W-1:0] lp_recip_exp,
+    output wire                            have,
+    output wire [    `MH_RECIP_MANT_W-1:0] mant,
 
     // acc * rr from two partial products, then kq
-    input  wire        low_valid,
-    input  wire        high_valid,
-    input  wire [31:0] product,
-    input  wire        scale,
-    input  wire        negate,
-    output wire        guard_ok,
-    output wire [15:0] refl
+    input  wire                              low_valid,
+    input  wire                              high_valid,
+    input  wire [`MH_NLP_QUOT_PRODUCT_W-1:0] product,
+    input  wire                              scale,
+    input  wire                              negate,
+    output wire                              guard_ok,
+    output wire [        `MH_NLP_REFL_W-1:0] refl
 );
 
   localparam integer RecipW = `MH_RECIP_IN_W;
   localparam integer MantW = `MH_RECIP_MANT_W;
   localparam integer ExpW = `MH_RECIP_EXP_W;
-  localparam integer EnergyW = 24;
+  localparam integer EnergyW = `MH_NLP_FIT_ENERGY_W;
   localparam integer QuotW = 48;
-  localparam integer HalfW = 16;
-  localparam integer ReflW = 16;
+  localparam integer ProdW = `MH_NLP_QUOT_PRODUCT_W;
+  localparam integer HalfW = ProdW - MantW;
+  localparam integer ReflW = `MH_NLP_REFL_W;
   localparam [QuotW-1:0] QuotOne = {{(QuotW - 1) {1'b0}}, 1'b1};
   localparam [ReflW-1:0] ReflMin = 16'h8000;
 
@@ -95,7 +96,7 @@ module mh_nlp_refit_recip (
 
   always @(posedge clk) begin
     if (low_valid) begin
-      quot_reg <= {{(QuotW - 2 * HalfW) {1'b0}}, product} + (QuotOne << exp_reg);
+      quot_reg <= {{(QuotW - ProdW) {1'b0}}, product} + (QuotOne << exp_reg);
     end else if (high_valid) begin
       quot_reg <= quot_reg + {product, {HalfW{1'b0}}};
     end

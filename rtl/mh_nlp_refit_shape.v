@@ -18,11 +18,11 @@ module mh_nlp_refit_shape #(
     output wire                                       level_zero,
 
     // Steps, one lag per cycle from lag 0
-    input  wire                            check,
-    input  wire                            normalize,
-    input  wire                            store,
-    input  wire [                     2:0] lag,
-    output wire [24*(`MH_NLP_ORDER+1)-1:0] average,
+    input  wire                                       check,
+    input  wire                                       normalize,
+    input  wire                                       store,
+    input  wire [                  `MH_NLP_LAG_W-1:0] lag,
+    output wire [`MH_NLP_AVG_W*(`MH_NLP_ORDER+1)-1:0] average,
 
     // Smoothed level, read and written in word 7 of the channel
     input  wire                       level_read,
@@ -33,12 +33,12 @@ module mh_nlp_refit_shape #(
   localparam integer ChW = `MH_CH_W;
   localparam integer Lags = `MH_NLP_ORDER + 1;
   localparam integer AcfW = `MH_NLP_ACF_W;
-  localparam integer LagW = 3;
+  localparam integer LagW = `MH_NLP_LAG_W;
   localparam integer LeadW = 6;
   localparam integer NormTop = 22;
   localparam integer NormW = 25;
   localparam integer AlignW = AcfW + NormTop;
-  localparam integer AvgW = 24;
+  localparam integer AvgW = `MH_NLP_AVG_W;
   localparam integer DiffW = NormW + 1;
   localparam integer AvgShift = 3;
   localparam integer LevelW = `MH_NLP_POWER_W;

@@ -7,25 +7,25 @@ module mh_tone #(
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
-    input  wire [                31:0] chan_restart,
+    input  wire [`MH_MAX_CHANNELS-1:0] chan_restart,
     input  wire                        rec_taken,
     input  wire [        `MH_CH_W-1:0] rec_channel,
     input  wire                        rec_wideband,
     input  wire [    `MH_SAMPLE_W-1:0] rec_rin,
     input  wire [    `MH_SAMPLE_W-1:0] rec_sin,
-    input  wire [                31:0] cfg_tone_enable,
-    input  wire [                31:0] cfg_tone_coef,
-    input  wire [                31:0] cfg_tone_block,
-    input  wire [                31:0] cfg_tone_level,
-    input  wire [                31:0] cfg_tone_timing,
-    input  wire [                31:0] cfg_tone_rot_nb,
-    input  wire [                31:0] cfg_tone_rot_wb,
-    input  wire [                31:0] cfg_tone_release,
-    input  wire [                31:0] cfg_tone_sine,
+    input  wire [`MH_MAX_CHANNELS-1:0] cfg_tone_enable,
+    input  wire [  `MH_APB_DATA_W-1:0] cfg_tone_coef,
+    input  wire [  `MH_APB_DATA_W-1:0] cfg_tone_block,
+    input  wire [  `MH_APB_DATA_W-1:0] cfg_tone_level,
+    input  wire [  `MH_APB_DATA_W-1:0] cfg_tone_timing,
+    input  wire [  `MH_APB_DATA_W-1:0] cfg_tone_rot_nb,
+    input  wire [  `MH_APB_DATA_W-1:0] cfg_tone_rot_wb,
+    input  wire [  `MH_APB_DATA_W-1:0] cfg_tone_release,
+    input  wire [  `MH_APB_DATA_W-1:0] cfg_tone_sine,
     output wire                        tone_idle,
     output wire                        tone_done,
-    output wire [                31:0] tone_disable,
-    output wire [                31:0] tone_nlp_off,
+    output wire [`MH_MAX_CHANNELS-1:0] tone_disable,
+    output wire [`MH_MAX_CHANNELS-1:0] tone_nlp_off,
     output wire                        tone_answer,
     output wire                        tone_reversal,
     output wire                        tone_stat_valid,
@@ -38,13 +38,15 @@ module mh_tone #(
   localparam integer SampleW = `MH_SAMPLE_W;
   localparam integer StepW = `MH_TONE_STEP_W;
   localparam integer WordW = `MH_TONE_WORD_W;
-  localparam integer Depth = 8 * NUM_CHANNELS;
-  localparam integer AddrW = $clog2(Depth);
   localparam integer WordIndexW = 3;
+  localparam integer WordsPerChannel = 1 << WordIndexW;
+  localparam integer Depth = WordsPerChannel * NUM_CHANNELS;
+  localparam integer AddrW = $clog2(Depth);
   localparam integer FieldW = `MH_TONE_FIELD_W;
   localparam integer CountW = `MH_TONE_COUNT_W;
   localparam integer QuietW = `MH_TONE_RELEASE_W;
   localparam integer ToneW = `MH_TONE_STATE_W;
+  localparam integer DataW = `MH_APB_DATA_W;
   localparam [Channels-1:0] ChannelMask = {Channels{1'b1}} >> (Channels - NUM_CHANNELS);
   localparam [CountW-1:0] BlockMin = 8'd2;
   localparam [QuietW-1:0] QuietMax = {QuietW{1'b1}};
@@ -119,7 +121,7 @@ module mh_tone #(
   reg     [        QuietW-1:0] release_reg;
   wire    [        CountW-1:0] block_field;
   wire    [        QuietW-1:0] release_field;
-  wire    [              31:0] rot_field;
+  wire    [         DataW-1:0] rot_field;
 
   // Context RAM
   wire                         ram_en;
