@@ -14,7 +14,7 @@ WAIVERS := dv/lint/waivers.vlt
 RTL_DIR ?= rtl
 TB_SRC := dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv dv/tb/mh_plant_pkg.sv \
 	dv/tb/mh_tb_pkg.sv dv/tb/mh_tb_tests_pkg.sv dv/tb/mh_tb_det_tests_pkg.sv dv/tb/mh_tb_nlp_tests_pkg.sv \
-	dv/tb/mh_tb_meet_tests_pkg.sv dv/tb/mh_lec_tb.sv
+	dv/tb/mh_tb_meet_tests_pkg.sv dv/tb/mh_lec_tb.sv dv/tb/mh_tb_header.cpp
 CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 UNIT_RTL := $(addprefix $(RTL_DIR)/,mh_ram_sp.v mh_mem.v mh_filt_lane.v mh_filt_acc.v mh_filt.v)
 UNIT_CHECKERS := dv/checkers/mh_filt_sva.sv dv/checkers/mh_mem_sva.sv
@@ -78,7 +78,7 @@ TESTS := \
 	dtd_double_talk@mid dtd_echo_jump@mid dtd_epc@mid dtd_diverge@mid dtd_fine@mid dtd_clipped_silent_far@mid \
 	dtd_sin_gap@mid dtd_fresh_delay@erle \
 	tone_detect@mid tone_reject@mid tone_release@mid tone_threshold@mid \
-	reset_in_t0@mid clear_in_double_talk@mid reversal_in_comfort_noise@mid \
+	reset_in_t0@mid clear_in_double_talk@mid reversal_in_comfort_noise@mid register_map@mid status_timing@mid \
 	small_wideband@small busy_strobe@small busy_strobe@small:2 \
 	basic@odd random_traffic@odd reset_mid_traffic@odd mode_mix@odd \
 	basic@ship mode_switch_all@ship frame_load_wb@ship

@@ -713,6 +713,827 @@ package mh_tb_meet_tests_pkg;
     endtask
   endclass
 
+  // Register header, through the functions of its testbench side
+  import "DPI-C" function int mh_header_register_count();
+  import "DPI-C" function string mh_header_register_name(input int index);
+  import "DPI-C" function int mh_header_register_address(input int index);
+  import "DPI-C" function int mh_header_register_has_reset(input int index);
+  import "DPI-C" function int mh_header_register_reset(input int index);
+  import "DPI-C" function int mh_header_channel_word_count();
+  import "DPI-C" function string mh_header_channel_word_name(input int index);
+  import "DPI-C" function int mh_header_channel_word_offset(input int index);
+  import "DPI-C" function int mh_header_channel_word_address(input int index, input int channel);
+  import "DPI-C" function int mh_header_field_count();
+  import "DPI-C" function string mh_header_field_register(input int index);
+  import "DPI-C" function string mh_header_field_name(input int index);
+  import "DPI-C" function int mh_header_field_shift(input int index);
+  import "DPI-C" function int mh_header_field_mask(input int index);
+  import "DPI-C" function int mh_header_constant_count();
+  import "DPI-C" function string mh_header_constant_name(input int index);
+  import "DPI-C" function int mh_header_constant_value(input int index);
+
+  typedef enum int {
+    SpecRo,
+    SpecRw,
+    SpecSh,
+    SpecW1c
+  } mh_tb_spec_access_e;
+
+  // One register of the specification's tables, with its fields as lsb and width pairs
+  typedef struct {
+    string name;
+    bit [11:0] addr;
+    mh_tb_spec_access_e access;
+    bit bitmap;
+    bit has_reset;
+    bit [31:0] reset_value;
+    int lsb[$];
+    int width[$];
+  } mh_tb_spec_reg_t;
+
+  function automatic bit [31:0] mh_tb_field_mask(int lsb, int width);
+    return 32'((64'h1 << width) - 1) << lsb;
+  endfunction
+
+  // Register tables of the specification, typed from its Registers section
+  class mh_tb_spec_map;
+    mh_tb_spec_reg_t globals[$];
+    mh_tb_spec_reg_t channel_words[$];
+    int num_channels;
+    int log2_taps;
+    bit [31:0] channel_mask;
+
+    function new(int num_channels, int max_taps);
+      this.num_channels = num_channels;
+      log2_taps = $clog2(max_taps);
+      channel_mask = (num_channels >= 32) ? 32'hFFFF_FFFF : ((32'h1 << num_channels) - 1);
+
+      // Global registers
+      add(globals, "ID", 12'h000, SpecRo, 1'b0, 1'b1, 32'h4D48_4C43, "");
+      add(globals, "CONFIG", 12'h004, SpecRo, 1'b0, 1'b0, 0, "0:8 8:4");
+      add(globals, "STATUS", 12'h008, SpecRo, 1'b0, 1'b1, 0, "0:1 1:1");
+      add(globals, "IRQ_STATUS", 12'h00C, SpecW1c, 1'b0, 1'b1, 0,
+          "0:1 1:1 2:1 3:1 4:1 5:1 6:1 7:1 8:1 9:1 10:1");
+      add(globals, "IRQ_ENABLE", 12'h010, SpecRw, 1'b0, 1'b1, 0,
+          "0:1 1:1 2:1 3:1 4:1 5:1 6:1 7:1 8:1 9:1 10:1");
+      add(globals, "FRAME_COUNT", 12'h014, SpecRo, 1'b0, 1'b1, 0, "");
+      add(globals, "FRAME_LOAD", 12'h018, SpecRo, 1'b0, 1'b1, 0, "0:16");
+      add(globals, "STROBE_ERR_COUNT", 12'h01C, SpecRo, 1'b0, 1'b1, 0, "");
+      add(globals, "PROTOCOL_COUNT", 12'h020, SpecRo, 1'b0, 1'b1, 0, "");
+      add(globals, "LATE_SOUT_COUNT", 12'h024, SpecRo, 1'b0, 1'b1, 0, "");
+      add(globals, "LATE_ROUT_COUNT", 12'h028, SpecRo, 1'b0, 1'b1, 0, "");
+      add(globals, "EPC_COUNT", 12'h02C, SpecRo, 1'b0, 1'b1, 0, "");
+      add(globals, "UNDERRUN_FLAGS", 12'h030, SpecW1c, 1'b1, 1'b1, 0, "");
+      add(globals, "OVERRUN_FLAGS", 12'h034, SpecW1c, 1'b1, 1'b1, 0, "");
+      add(globals, "DROP_FLAGS", 12'h038, SpecW1c, 1'b1, 1'b1, 0, "");
+      add(globals, "DIVERGE_COUNT", 12'h03C, SpecRo, 1'b0, 1'b1, 0, "");
+      add(globals, "CH_ENABLE", 12'h040, SpecSh, 1'b1, 1'b1, 0, "");
+      add(globals, "CH_WIDEBAND", 12'h044, SpecSh, 1'b1, 1'b1, 0, "");
+      add(globals, "CH_FREEZE", 12'h048, SpecSh, 1'b1, 1'b1, 0, "");
+      add(globals, "CH_BYPASS", 12'h04C, SpecSh, 1'b1, 1'b1, 0, "");
+      add(globals, "CH_NLP_ENABLE", 12'h050, SpecSh, 1'b1, 1'b1, 0, "");
+      add(globals, "CH_TONE_ENABLE", 12'h054, SpecSh, 1'b1, 1'b1, 0, "");
+      add(globals, "CH_CLEAR", 12'h058, SpecSh, 1'b1, 1'b1, 0, "");
+      add(globals, "MU", 12'h060, SpecSh, 1'b0, 1'b1, 32'h0000_4000, "0:16");
+      add(globals, "ALPHA", 12'h064, SpecSh, 1'b0, 1'b1, 32'h0000_8000, "0:16");
+      add(globals, "DELTA", 12'h068, SpecSh, 1'b0, 1'b1, 32'h0001_0000, "");
+      add(globals, "EPS", 12'h06C, SpecSh, 1'b0, 1'b1, 32'h0000_2000, "");
+      add(globals, "FAR_FLOOR", 12'h070, SpecSh, 1'b0, 1'b1, 32'h0000_2000, "");
+
+      // Detector and NLP registers
+      add(globals, "DTD_GEIGEL", 12'h080, SpecSh, 1'b0, 1'b1, 32'h00C8_4000, "0:16 16:16");
+      add(globals, "DTD_NCC", 12'h084, SpecSh, 1'b0, 1'b1, 32'h0696_C000, "0:16 16:4 20:4 24:8");
+      add(globals, "EPC_DETECT", 12'h088, SpecSh, 1'b0, 1'b1, 32'h0190_0600, "0:16 16:16");
+      add(globals, "EPC_BOOST", 12'h08C, SpecSh, 1'b0, 1'b1, 32'h0640_8000, "0:16 16:16");
+      add(globals, "DIVERGE", 12'h090, SpecSh, 1'b0, 1'b1, 32'h0320_FA00, "0:16 16:16");
+      add(globals, "FINE_STEP", 12'h094, SpecSh, 1'b0, 1'b1, 32'h0400_1800, "0:16 16:16");
+      add(globals, "FINE_RISE", 12'h098, SpecSh, 1'b0, 1'b1, 32'h0000_0080, "0:16");
+      add(globals, "NLP_GATE", 12'h0A0, SpecSh, 1'b0, 1'b1, 32'h0400_1200, "0:16 16:16");
+      add(globals, "NLP_RAMP", 12'h0A4, SpecSh, 1'b0, 1'b1, 32'h0800_0200, "0:16 16:16");
+      add(globals, "NLP_BACKGROUND", 12'h0A8, SpecSh, 1'b0, 1'b1, 32'h0040_0008, "0:8 16:16");
+      add(globals, "NLP_CNG", 12'h0AC, SpecSh, 1'b0, 1'b1, 32'h0000_0001, "0:16");
+      add(globals, "TONE_COEF", 12'h0C0, SpecSh, 1'b0, 1'b1, 32'h56E3_F5F5, "0:16 16:16");
+      add(globals, "TONE_BLOCK", 12'h0C4, SpecSh, 1'b0, 1'b1, 32'h0000_A050, "0:8 8:8");
+      add(globals, "TONE_LEVEL", 12'h0C8, SpecSh, 1'b0, 1'b1, 32'h4000_1FE1, "0:16 16:16");
+      add(globals, "TONE_TIMING", 12'h0CC, SpecSh, 1'b0, 1'b1, 32'h0032_2805, "0:8 8:8 16:8");
+      add(globals, "TONE_ROT_NB", 12'h0D0, SpecSh, 1'b0, 1'b1, 32'h0000_7FFF, "0:16 16:16");
+      add(globals, "TONE_ROT_WB", 12'h0D4, SpecSh, 1'b0, 1'b1, 32'h0000_7FFF, "0:16 16:16");
+      add(globals, "TONE_RELEASE", 12'h0D8, SpecSh, 1'b0, 1'b1, 32'h0000_0019, "0:16");
+      add(globals, "TONE_SINE", 12'h0DC, SpecSh, 1'b0, 1'b1, 32'h5DFE_7F9B, "0:16 16:16");
+
+      // Per-channel words, at their offsets, read as zero before the first pass
+      add(channel_words, "CH_STATE", 12'h00, SpecRo, 1'b0, 1'b1, 0,
+          "0:1 1:1 2:1 3:2 5:1 6:1 7:1 8:1 9:1 10:1");
+      add(channel_words, "CH_POWER", 12'h04, SpecRo, 1'b0, 1'b1, 0, "");
+      add(channel_words, "CH_L1", 12'h08, SpecRo, 1'b0, 1'b1, 0, "");
+      add(channel_words, "CH_ERLE", 12'h0C, SpecRo, 1'b0, 1'b1, 0, "0:16 16:16");
+      add(channel_words, "CH_UNDERRUN_COUNT", 12'h10, SpecRo, 1'b0, 1'b1, 0, "0:16");
+      add(channel_words, "CH_OVERRUN_COUNT", 12'h14, SpecRo, 1'b0, 1'b1, 0, "0:16");
+      add(channel_words, "CH_DROP_COUNT", 12'h18, SpecRo, 1'b0, 1'b1, 0, "0:16");
+      add(channel_words, "CH_TONE", 12'h1C, SpecRo, 1'b0, 1'b1, 0, "0:1 1:1");
+    endfunction
+
+    // Fields are given as "lsb:width" pairs
+    function void add(ref mh_tb_spec_reg_t registers[$], input string name, input bit [11:0] addr,
+                      input mh_tb_spec_access_e access, input bit bitmap, input bit has_reset,
+                      input bit [31:0] reset_value, input string fields);
+      mh_tb_spec_reg_t entry;
+      int lsb;
+      int width;
+      int position;
+      entry.name = name;
+      entry.addr = addr;
+      entry.access = access;
+      entry.bitmap = bitmap;
+      entry.has_reset = has_reset;
+      entry.reset_value = reset_value;
+      position = 0;
+      while (position < fields.len()) begin
+        if ($sscanf(fields.substr(position, fields.len() - 1), "%d:%d", lsb, width) != 2) break;
+        entry.lsb.push_back(lsb);
+        entry.width.push_back(width);
+        while (position < fields.len() && fields[position] != " ") position++;
+        position++;
+      end
+      registers.push_back(entry);
+    endfunction
+
+    // Bits that hold a value: the fields, the channel bits of a bitmap, or the whole word
+    function bit [31:0] defined_bits(mh_tb_spec_reg_t entry);
+      bit [31:0] mask;
+      if (entry.bitmap) return channel_mask;
+      if (entry.lsb.size() == 0) return 32'hFFFF_FFFF;
+      mask = 0;
+      foreach (entry.lsb[i]) mask |= mh_tb_field_mask(entry.lsb[i], entry.width[i]);
+      return mask;
+    endfunction
+
+    function bit [31:0] reset_of(mh_tb_spec_reg_t entry);
+      if (entry.name == "CONFIG") return {20'h0, 4'(log2_taps), 8'(num_channels)};
+      return entry.reset_value;
+    endfunction
+
+    function int find(string name);
+      foreach (globals[i]) if (globals[i].name == name) return i;
+      return -1;
+    endfunction
+
+    function int find_channel_word(string name);
+      foreach (channel_words[i]) if (channel_words[i].name == name) return i;
+      return -1;
+    endfunction
+
+    // Listed register at a word address, as a global index, or 1000 plus the word index
+    function int lookup(bit [11:0] addr);
+      int channel;
+      foreach (globals[i]) if (globals[i].addr == addr) return i;
+      if (addr >= 12'h400 && addr < 12'h800) begin
+        channel = int'((addr - 12'h400) >> 5);
+        if (channel >= num_channels) return -1;
+        foreach (channel_words[i]) if (channel_words[i].addr == (addr & 12'h01F)) return 1000 + i;
+      end
+      return -1;
+    endfunction
+
+    function mh_tb_spec_reg_t entry_at(int index);
+      return (index >= 1000) ? channel_words[index-1000] : globals[index];
+    endfunction
+  endclass
+
+  // The register map word by word: header, reset values, unlisted addresses, access types
+  class mh_tb_test_register_map extends mh_tb_test;
+    mh_tb_spec_map spec;
+    bit [11:0] mapped[$];
+    bit [11:0] read_only[$];
+    bit [11:0] unlisted[$];
+
+    function new();
+      super.new("register_map");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = 12;
+      set_watchdog(frames);
+    endfunction
+
+    // Sort every word address of the APB space by the specification's tables
+    function void sort_addresses();
+      int index;
+      for (int word = 0; word < 1024; word++) begin
+        index = spec.lookup(12'(4 * word));
+        if (index < 0) unlisted.push_back(12'(4 * word));
+        else begin
+          mapped.push_back(12'(4 * word));
+          if (spec.entry_at(index).access == SpecRo) read_only.push_back(12'(4 * word));
+        end
+      end
+    endfunction
+
+    // Header against the specification's tables
+    function void check_header();
+      int index;
+      int found;
+      int fields_seen[string];
+      string reg_name;
+      string owner;
+      bit [31:0] mask;
+      bit [31:0] shift;
+      mh_tb_spec_reg_t entry;
+
+      for (int i = 0; i < mh_header_register_count(); i++) begin
+        reg_name = mh_header_register_name(i);
+        index = spec.find(reg_name);
+        check(index >= 0, $sformatf("header register %s is not in the specification", reg_name));
+        if (index < 0) continue;
+        entry = spec.globals[index];
+        check(12'(mh_header_register_address(i)) == entry.addr &&
+              mh_header_register_address(i) < 32'h1000, $sformatf(
+              "header address of %s is %s, the specification gives %s", reg_name,
+              mh_tb_hex(32'(mh_header_register_address(i))), mh_tb_hex(32'(entry.addr))));
+        if (mh_header_register_has_reset(i) != 0) begin
+          check(entry.has_reset && 32'(mh_header_register_reset(i)) == entry.reset_value,
+                $sformatf("header reset of %s is %s, the specification gives %s", reg_name,
+                          mh_tb_hex(32'(mh_header_register_reset(i))),
+                          mh_tb_hex(entry.reset_value)));
+        end else begin
+          check(!entry.has_reset, $sformatf("header has no reset value for %s", reg_name));
+        end
+      end
+      check(mh_header_register_count() == spec.globals.size(), $sformatf(
+            "header lists %0d global registers, the specification %0d",
+            mh_header_register_count(), spec.globals.size()));
+
+      // Channel words through the offset and address macros of every channel slot
+      for (int i = 0; i < mh_header_channel_word_count(); i++) begin
+        reg_name = mh_header_channel_word_name(i);
+        index = spec.find_channel_word(reg_name);
+        check(index >= 0, $sformatf("header channel word %s is not in the specification",
+                                    reg_name));
+        if (index < 0) continue;
+        check(12'(mh_header_channel_word_offset(i)) == spec.channel_words[index].addr, $sformatf(
+              "header offset of %s is %s", reg_name,
+              mh_tb_hex(32'(mh_header_channel_word_offset(i)))));
+        for (int c = 0; c < MaxChannels; c++) begin
+          check(mh_header_channel_word_address(i, c) ==
+                32'h400 + 32'h20 * c + 32'(spec.channel_words[index].addr), $sformatf(
+                "header address of %s of channel %0d is %s", reg_name, c,
+                mh_tb_hex(32'(mh_header_channel_word_address(i, c)))));
+        end
+      end
+      check(mh_header_channel_word_count() == spec.channel_words.size(),
+            "header and specification list different channel words");
+
+      // Every header field is a field of its register, and no field is missing
+      for (int i = 0; i < mh_header_field_count(); i++) begin
+        owner = mh_header_field_register(i);
+        mask = 32'(mh_header_field_mask(i));
+        shift = 32'(mh_header_field_shift(i));
+        index = spec.find(owner);
+        if (index >= 0) entry = spec.globals[index];
+        else begin
+          index = spec.find_channel_word(owner);
+          check(index >= 0, $sformatf("header field %s of unknown register %s",
+                                      mh_header_field_name(i), owner));
+          if (index < 0) continue;
+          entry = spec.channel_words[index];
+        end
+        found = 0;
+        foreach (entry.lsb[k]) begin
+          if (shift == 32'(entry.lsb[k]) && mask == mh_tb_field_mask(entry.lsb[k], entry.width[k]))
+            found++;
+        end
+        check(found == 1, $sformatf("header field %s_%s (shift %0d, mask %s) is not a field of the specification",
+                                    owner, mh_header_field_name(i), shift, mh_tb_hex(mask)));
+        fields_seen[owner] = fields_seen.exists(owner) ? fields_seen[owner] + 1 : 1;
+      end
+      foreach (spec.globals[i]) begin
+        entry = spec.globals[i];
+        owner = (entry.name == "IRQ_ENABLE") ? "IRQ_STATUS" : entry.name;
+        check(entry.lsb.size() == (fields_seen.exists(owner) ? fields_seen[owner] : 0), $sformatf(
+              "%s has %0d fields in the specification and %0d in the header", entry.name,
+              entry.lsb.size(), fields_seen.exists(owner) ? fields_seen[owner] : 0));
+      end
+      foreach (spec.channel_words[i]) begin
+        entry = spec.channel_words[i];
+        check(entry.lsb.size() == (fields_seen.exists(entry.name) ? fields_seen[entry.name] : 0),
+              $sformatf("%s has %0d fields in the specification and %0d in the header",
+                        entry.name, entry.lsb.size(),
+                        fields_seen.exists(entry.name) ? fields_seen[entry.name] : 0));
+      end
+
+      // Constants
+      for (int i = 0; i < mh_header_constant_count(); i++) begin
+        reg_name = mh_header_constant_name(i);
+        case (reg_name)
+          "CH_BASE": mask = 32'h400;
+          "CH_STRIDE": mask = 32'h20;
+          "CHANNEL_BIT_5": mask = 32'h20;
+          "IRQ_ALL": mask = 32'h7FF;
+          "MODE_ADAPT": mask = 0;
+          "MODE_CLEAR": mask = 1;
+          "MODE_HOLD": mask = 2;
+          "MODE_HOLD_ZERO": mask = 3;
+          default: begin
+            fail($sformatf("header constant %s has no value in the specification", reg_name));
+            continue;
+          end
+        endcase
+        check(32'(mh_header_constant_value(i)) == mask, $sformatf(
+              "header constant %s is %s, the specification gives %s", reg_name,
+              mh_tb_hex(32'(mh_header_constant_value(i))), mh_tb_hex(mask)));
+      end
+      note($sformatf("header: %0d registers, %0d channel words, %0d fields and %0d constants checked",
+                     mh_header_register_count(), mh_header_channel_word_count(),
+                     mh_header_field_count(), mh_header_constant_count()));
+    endfunction
+
+    // The testbench's register model must hold the same shadowed registers
+    function void check_model();
+      bit [31:0] mask;
+      foreach (spec.globals[i]) begin
+        if (spec.globals[i].access != SpecSh || spec.globals[i].name == "CH_CLEAR") continue;
+        mask = spec.defined_bits(spec.globals[i]);
+        check(env.regs.sh_mask.exists(spec.globals[i].addr) &&
+              env.regs.sh_mask[spec.globals[i].addr] == mask &&
+              env.regs.sh_reset[spec.globals[i].addr] == spec.globals[i].reset_value, $sformatf(
+              "register model differs from the specification for %s", spec.globals[i].name));
+      end
+    endfunction
+
+    // Read a list of words back to back
+    task read_all(bit [11:0] addrs[$], output mh_tb_apb_op ops[$]);
+      ops.delete();
+      wait_apb_idle();
+      foreach (addrs[i]) ops.push_back(env.queue_apb(1'b0, addrs[i], 0, -1));
+      wait_done(ops[$]);
+    endtask
+
+    task write_all(bit [11:0] addrs[$], bit [31:0] data, output mh_tb_apb_op ops[$]);
+      ops.delete();
+      wait_apb_idle();
+      foreach (addrs[i]) ops.push_back(env.queue_apb(1'b1, addrs[i], data, -1));
+      wait_done(ops[$]);
+    endtask
+
+    // Every word after reset: reset values where listed, PSLVERR and zero elsewhere
+    task sweep_reset();
+      bit [11:0] every[$];
+      mh_tb_apb_op ops[$];
+      mh_tb_spec_reg_t entry;
+      int index;
+      int errors;
+      for (int word = 0; word < 1024; word++) every.push_back(12'(4 * word));
+      read_all(every, ops);
+      errors = 0;
+      foreach (ops[i]) begin
+        index = spec.lookup(ops[i].addr);
+        if (index < 0) begin
+          if (!ops[i].slverr || ops[i].rdata != 0) errors++;
+          if (!ops[i].slverr || ops[i].rdata != 0) fail($sformatf(
+              "read of unlisted %s: pslverr %0d, data %s", mh_tb_hex(32'(ops[i].addr)),
+              ops[i].slverr, mh_tb_hex(ops[i].rdata)));
+          continue;
+        end
+        entry = spec.entry_at(index);
+        if (ops[i].slverr) fail($sformatf("read of %s at %s with pslverr", entry.name,
+                                          mh_tb_hex(32'(ops[i].addr))));
+        if (entry.has_reset || entry.name == "CONFIG") begin
+          check(ops[i].rdata == spec.reset_of(entry), $sformatf(
+                "%s at %s reads %s after reset, the specification gives %s", entry.name,
+                mh_tb_hex(32'(ops[i].addr)), mh_tb_hex(ops[i].rdata),
+                mh_tb_hex(spec.reset_of(entry))));
+        end
+      end
+      note($sformatf("reset sweep: %0d listed words, %0d unlisted words with PSLVERR",
+                     mapped.size(), unlisted.size()));
+    endtask
+
+    // Writes to unlisted and read-only words change nothing that a read shows
+    task sweep_writes();
+      mh_tb_apb_op earlier[$];
+      mh_tb_apb_op later[$];
+      mh_tb_apb_op ops[$];
+      int changed;
+      int errors;
+
+      read_all(mapped, earlier);
+      errors = 0;
+      write_all(unlisted, 32'hFFFF_FFFF, ops);
+      foreach (ops[i]) if (!ops[i].slverr) errors++;
+      write_all(unlisted, 32'h0000_0000, ops);
+      foreach (ops[i]) if (!ops[i].slverr) errors++;
+      check(errors == 0, $sformatf("%0d writes to unlisted words completed without PSLVERR",
+                                   errors));
+      errors = 0;
+      write_all(read_only, 32'hFFFF_FFFF, ops);
+      foreach (ops[i]) if (ops[i].slverr) errors++;
+      check(errors == 0, $sformatf("%0d writes to read-only words completed with PSLVERR",
+                                   errors));
+      read_all(mapped, later);
+      changed = 0;
+      foreach (earlier[i]) begin
+        if (earlier[i].rdata != later[i].rdata) begin
+          changed++;
+          fail($sformatf("%s read %s before the writes to unlisted and read-only words and %s after",
+                         mh_tb_hex(32'(earlier[i].addr)), mh_tb_hex(earlier[i].rdata),
+                         mh_tb_hex(later[i].rdata)));
+        end
+      end
+      note($sformatf("%0d unlisted words written twice and %0d read-only words written, %0d listed words unchanged",
+                     unlisted.size(), read_only.size(), mapped.size() - changed));
+    endtask
+
+    // Every shadowed register holds exactly its defined bits, and reads back the shadow
+    task sweep_shadow();
+      mh_tb_spec_reg_t entry;
+      bit [31:0] kept;
+      bit [31:0] value;
+      foreach (spec.globals[i]) begin
+        entry = spec.globals[i];
+        if (entry.access != SpecSh || entry.name == "CH_CLEAR") continue;
+        read(entry.addr, kept);
+        write(entry.addr, 32'hFFFF_FFFF);
+        read(entry.addr, value);
+        check(value == spec.defined_bits(entry), $sformatf(
+              "%s reads %s after a write of all ones, expected %s", entry.name,
+              mh_tb_hex(value), mh_tb_hex(spec.defined_bits(entry))));
+        write(entry.addr, 0);
+        read(entry.addr, value);
+        check(value == 0, $sformatf("%s reads %s after a write of zero", entry.name,
+                                    mh_tb_hex(value)));
+        write(entry.addr, kept);
+      end
+
+      // CH_CLEAR gathers requests, and a zero write keeps them
+      write(`MH_REG_CH_CLEAR, 32'h0000_0002);
+      write(`MH_REG_CH_CLEAR, 32'h0000_0008);
+      write(`MH_REG_CH_CLEAR, 32'h0000_0000);
+      read(`MH_REG_CH_CLEAR, value);
+      check(value == 32'h0000_000A, $sformatf(
+            "CH_CLEAR reads %s after writes of bits 1, 3 and none, expected 0x0000000A",
+            mh_tb_hex(value)));
+      write(`MH_REG_CH_CLEAR, 32'hFFFF_FFFF);
+      read(`MH_REG_CH_CLEAR, value);
+      check(value == channel_mask(), $sformatf(
+            "CH_CLEAR reads %s after a write of all ones, expected the channel bits %s",
+            mh_tb_hex(value), mh_tb_hex(channel_mask())));
+      expect_field(`MH_REG_STATUS, 32'h1, 32'h1, "STATUS.PENDING after the shadow writes");
+    endtask
+
+    // RW takes effect at once, W1C clears only the bits written as one
+    task sweep_status();
+      bit [31:0] value;
+      bit [31:0] set;
+      bit [31:0] low;
+      bit [11:0] w1c[$];
+
+      write(`MH_REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+      expect_reg(`MH_REG_IRQ_ENABLE, IrqAll, "IRQ_ENABLE after a write of all ones");
+      check(env.irq_prev, "irq low with status bits set and every enable written");
+      write(`MH_REG_IRQ_ENABLE, 0);
+      wait_cycles(2);
+      check(!env.irq_prev, "irq high with IRQ_ENABLE written zero");
+
+      w1c = '{`MH_REG_IRQ_STATUS, `MH_REG_UNDERRUN_FLAGS, `MH_REG_OVERRUN_FLAGS,
+              `MH_REG_DROP_FLAGS};
+      foreach (w1c[i]) begin
+        read(w1c[i], set);
+        check(set != 0, $sformatf("%s has no bit set to clear", mh_tb_hex(32'(w1c[i]))));
+        write(w1c[i], 0);
+        expect_reg(w1c[i], set, $sformatf("%s after a W1C of no bits", mh_tb_hex(32'(w1c[i]))));
+        low = set & -set;
+        write(w1c[i], low);
+        expect_reg(w1c[i], set & ~low, $sformatf("%s after a W1C of its lowest set bit",
+                                                 mh_tb_hex(32'(w1c[i]))));
+        write(w1c[i], 32'hFFFF_FFFF);
+        expect_reg(w1c[i], 0, $sformatf("%s after a W1C of all ones", mh_tb_hex(32'(w1c[i]))));
+      end
+      write(`MH_REG_IRQ_ENABLE, IrqAll);
+    endtask
+
+    // Writes other than shadowed ones leave STATUS.PENDING clear
+    task check_pending_clear();
+      write(`MH_REG_IRQ_ENABLE, IrqAll);
+      write(`MH_REG_IRQ_STATUS, 32'h0000_0000);
+      write(`MH_REG_UNDERRUN_FLAGS, 32'h0000_0000);
+      write(`MH_REG_FRAME_COUNT, 32'hFFFF_FFFF);
+      write(`MH_REG_STATUS, 32'hFFFF_FFFF);
+      write(12'h05C, 32'hFFFF_FFFF);
+      write(12'hFFC, 32'hFFFF_FFFF);
+      expect_field(`MH_REG_STATUS, 32'h1, 32'h0,
+                   "STATUS.PENDING after writes to RW, W1C, read-only and unlisted words");
+    endtask
+
+    virtual task run();
+      bit [31:0] enable;
+      longint stall_from;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+      spec = new(env.num_channels, env.max_taps);
+      sort_addresses();
+      check_header();
+      check_model();
+
+      note("reading every word after reset");
+      sweep_reset();
+
+      // Traffic with faults, so that counters, flags and snapshots hold values
+      enable = 32'h0000_003B;
+      set_channels(enable, 32'h0000_0012, 32'h0000_0008, 0);
+      write_check(`MH_REG_MU, 32'h0000_5000);
+      write(`MH_REG_IRQ_ENABLE, IrqAll);
+      env.traffic.missing_permille = 60;
+      env.traffic.duplicate_permille = 60;
+      env.traffic.illegal_permille = 300;
+      env.traffic.unexpected_permille = 100;
+      env.sink[Sout].ready_permille = 800;
+      start_run();
+      wait_frames(2);
+
+      // A stall over three slots of the third frame drops two Sout samples
+      stall_from = env.next_t0() + env.slot_first;
+      env.sink[Sout].add_stall(stall_from, stall_from + 3 * env.slot_pitch + 10);
+      wait_frames(2);
+      check_quiet("traffic");
+
+      // Stop the strobes, so that only APB writes could change a register
+      env.stop_strobes();
+      wait_cycles(env.period);
+      note("writing every unlisted and read-only word");
+      sweep_writes();
+      note("writing every shadowed register with all ones and zero");
+      sweep_shadow();
+      sweep_status();
+
+      // The shadow values and every clear take effect at the next strobe
+      env.traffic.missing_permille = 0;
+      env.traffic.duplicate_permille = 0;
+      env.traffic.illegal_permille = 0;
+      env.traffic.unexpected_permille = 0;
+      start_run();
+      wait_frames(1);
+      expect_reg(`MH_REG_CH_CLEAR, 0, "CH_CLEAR after the strobe took the requests");
+      expect_field(`MH_REG_STATUS, 32'h1, 32'h0, "STATUS.PENDING after the strobe");
+      check_pending_clear();
+      wait_frames(2);
+      check_quiet("end");
+    endtask
+  endclass
+
+  // Shadow copies and STATUS across ignored and accepted strobes, and the exact cycles in which
+  // ENGINE_BUSY, FRAME_LOAD and the statistics snapshots change
+  class mh_tb_test_status_timing extends mh_tb_test;
+    localparam bit [31:0] EnableShort = 32'h0000_000F;
+    localparam bit [31:0] EnableLong = 32'h0000_001F;
+    localparam int PollMargin = 60;
+
+    longint load_of[bit [31:0]];
+    longint loads_seen;
+
+    function new();
+      super.new("status_timing");
+      loads_seen = 0;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = 24;
+      set_watchdog(frames);
+    endfunction
+
+    function mh_tb_apb_op read_at(bit [11:0] addr, longint target);
+      return env.queue_apb(1'b0, addr, 0, target);
+    endfunction
+
+    function mh_tb_apb_op write_op(bit [11:0] addr, bit [31:0] data, longint target);
+      return env.queue_apb(1'b1, addr, data, target);
+    endfunction
+
+    task settle(mh_tb_apb_op op, string label);
+      wait_done(op);
+      check(op.done_cycle == op.target, $sformatf("%s completed in cycle %0d, wanted %0d", label,
+                                                  op.done_cycle, op.target));
+    endtask
+
+    function void expect_pending(mh_tb_apb_op op, bit expected, string label);
+      check(op.rdata[`MH_STATUS_PENDING] == expected, $sformatf(
+            "%s: STATUS.PENDING read %0d in cycle %0d, expected %0d", label,
+            op.rdata[`MH_STATUS_PENDING], op.done_cycle, expected));
+    endfunction
+
+    function void expect_busy(mh_tb_apb_op op, bit expected, string label);
+      check(op.rdata[`MH_STATUS_ENGINE_BUSY] == expected, $sformatf(
+            "%s: STATUS.ENGINE_BUSY read %0d in cycle %0d, expected %0d", label,
+            op.rdata[`MH_STATUS_ENGINE_BUSY], op.done_cycle, expected));
+    endfunction
+
+    // Program the mix of the next strobe
+    task next_mix(bit [31:0] enable);
+      write_check(`MH_REG_CH_ENABLE, enable);
+    endtask
+
+    // A write before an ignored strobe in the busy time stays in the shadow and keeps PENDING
+    task shadow_across_ignored();
+      longint t0;
+      longint x;
+      mh_tb_apb_op ops[$];
+      bit [31:0] load;
+
+      wait_frames(1);
+      t0 = env.frame.t0;
+      x = env.next_t0();
+      note($sformatf("writes of MU and CH_FREEZE before an ignored strobe at T0+40 of the frame from %0d", t0));
+      ops.push_back(write_op(`MH_REG_MU, 32'h0000_2000, t0 + 20));
+      ops.push_back(write_op(`MH_REG_CH_FREEZE, 32'h0000_0008, t0 + 22));
+      ops.push_back(read_at(`MH_REG_STATUS, t0 + 24));
+      env.extra_strobe(t0 + 40);
+      ops.push_back(read_at(`MH_REG_STATUS, t0 + 44));
+      ops.push_back(read_at(`MH_REG_MU, t0 + 46));
+      ops.push_back(read_at(`MH_REG_STATUS, x - 2));
+      ops.push_back(read_at(`MH_REG_STATUS, x + 1));
+      foreach (ops[i]) settle(ops[i], $sformatf("transfer %0d around the ignored strobe", i));
+      expect_pending(ops[2], 1'b1, "after the writes");
+      expect_pending(ops[3], 1'b1, "after the ignored strobe");
+      expect_busy(ops[3], 1'b1, "after the ignored strobe");
+      check(ops[4].rdata == 32'h0000_2000, $sformatf("MU reads %s after the ignored strobe",
+                                                     mh_tb_hex(ops[4].rdata)));
+      expect_pending(ops[5], 1'b1, "before the next accepted strobe");
+      expect_pending(ops[6], 1'b0, "after the accepted strobe");
+      check(env.frame.strobes_ignored == 1 && env.frame.t0 == x,
+            "the strobe at T0+40 was not the one ignored");
+      read(`MH_REG_FRAME_LOAD, load);
+      note($sformatf("FRAME_LOAD %0d of the frame with the ignored strobe", load[15:0]));
+      check(load[15:0] > 41, "the engine was idle at the ignored strobe");
+      expect_reg(`MH_REG_STROBE_ERR_COUNT, 1, "STROBE_ERR_COUNT after the ignored strobe");
+      write(`MH_REG_CH_FREEZE, 0);
+    endtask
+
+    // PENDING is cleared by the strobe after a write in T0-1, and kept by a write in T0
+    task pending_at_t0();
+      longint x;
+      mh_tb_apb_op ops[$];
+      wait_frames(1);
+      x = env.next_t0();
+      ops.push_back(write_op(`MH_REG_MU, 32'h0000_3000, x - 1));
+      ops.push_back(read_at(`MH_REG_STATUS, x + 1));
+      foreach (ops[i]) settle(ops[i], "transfer around a write in T0-1");
+      expect_pending(ops[1], 1'b0, "after a write in T0-1");
+      ops.delete();
+      x = env.next_t0();
+      ops.push_back(write_op(`MH_REG_MU, 32'h0000_4000, x));
+      ops.push_back(read_at(`MH_REG_STATUS, x + 2));
+      ops.push_back(read_at(`MH_REG_MU, x + 4));
+      x = x + env.period;
+      ops.push_back(read_at(`MH_REG_STATUS, x - 1));
+      ops.push_back(read_at(`MH_REG_STATUS, x + 1));
+      foreach (ops[i]) settle(ops[i], "transfer around a write in T0");
+      expect_pending(ops[1], 1'b1, "after a write in T0");
+      check(ops[2].rdata == 32'h0000_4000, $sformatf("MU reads %s after a write in T0",
+                                                     mh_tb_hex(ops[2].rdata)));
+      expect_pending(ops[3], 1'b1, "in the last cycle before the strobe after a write in T0");
+      expect_pending(ops[4], 1'b0, "after the strobe that follows a write in T0");
+    endtask
+
+    // Poll STATUS every other cycle from T0 + parity, and place the first idle cycle
+    task measure(bit [31:0] enable, int parity, bit [31:0] following);
+      longint x;
+      longint idle_read;
+      longint window;
+      mh_tb_apb_op ops[$];
+      bit [31:0] load;
+      bit [31:0] mix;
+
+      x = env.next_t0();
+      mix = env.regs.shadow[`MH_REG_CH_ENABLE];
+      window = load_of.exists(mix) ? load_of[mix] + PollMargin : env.period / 4;
+      for (longint c = x + parity; c <= x + window; c += 2) ops.push_back(read_at(`MH_REG_STATUS, c));
+      wait_done(ops[$]);
+      idle_read = -1;
+      foreach (ops[i]) begin
+        if (ops[i].done_cycle != ops[i].target) fail("STATUS poll off its cycle");
+        if (idle_read < 0 && !ops[i].rdata[`MH_STATUS_ENGINE_BUSY]) idle_read = ops[i].done_cycle;
+      end
+      expect_busy(ops[0], 1'b1, $sformatf("T0+%0d", parity));
+      check(idle_read > x, $sformatf("ENGINE_BUSY never cleared within T0+%0d", window));
+      next_mix(following);
+      read(`MH_REG_FRAME_LOAD, load);
+      check(x + load[15:0] == idle_read || x + load[15:0] == idle_read - 1, $sformatf(
+            "FRAME_LOAD %0d, but STATUS read busy in cycle T0+%0d and idle in T0+%0d", load[15:0],
+            idle_read - 2 - x, idle_read - x));
+      if (load_of.exists(mix)) begin
+        check(load_of[mix] == longint'(load[15:0]), $sformatf(
+              "FRAME_LOAD %0d with channels %s, %0d before with the same mix", load[15:0],
+              mh_tb_hex(mix), load_of[mix]));
+      end
+      load_of[mix] = longint'(load[15:0]);
+      loads_seen++;
+      note($sformatf("channels %s: ENGINE_BUSY first reads 0 in T0+%0d (polled from T0+%0d), FRAME_LOAD %0d",
+                     mh_tb_hex(mix), idle_read - x, parity, load[15:0]));
+    endtask
+
+    // Reads at the exact cycles around the first idle cycle, after a frame of the other mix
+    task exact(int kind, bit [31:0] following);
+      longint x;
+      longint load;
+      longint previous;
+      bit [31:0] mix;
+      mh_tb_apb_op ops[$];
+      mh_tb_apb_op power[$];
+
+      x = env.next_t0();
+      mix = env.regs.shadow[`MH_REG_CH_ENABLE];
+      load = load_of[mix];
+      previous = load_of[mix ^ EnableShort ^ EnableLong];
+
+      // Channel 0's snapshot around the strobe
+      if (kind == 0) begin
+        power.push_back(read_at(channel_reg(0, `MH_REG_CH_POWER), x - 1));
+        power.push_back(read_at(channel_reg(0, `MH_REG_CH_POWER), x + 1));
+      end else if (kind == 1) begin
+        power.push_back(read_at(channel_reg(0, `MH_REG_CH_POWER), x - 2));
+        power.push_back(read_at(channel_reg(0, `MH_REG_CH_POWER), x));
+        power.push_back(read_at(channel_reg(0, `MH_REG_CH_POWER), x + 2));
+      end
+      case (kind)
+        0: begin
+          ops.push_back(read_at(`MH_REG_STATUS, x + load - 1));
+          ops.push_back(read_at(`MH_REG_FRAME_LOAD, x + load + 1));
+        end
+        1: begin
+          ops.push_back(read_at(`MH_REG_FRAME_LOAD, x + load));
+          ops.push_back(read_at(`MH_REG_STATUS, x + load + 2));
+        end
+        default: begin
+          ops.push_back(read_at(`MH_REG_FRAME_LOAD, x + load - 2));
+          ops.push_back(read_at(`MH_REG_STATUS, x + load));
+        end
+      endcase
+      foreach (power[i]) settle(power[i], "CH_POWER read around the strobe");
+      foreach (ops[i]) settle(ops[i], "read around the first idle cycle");
+      case (kind)
+        0: begin
+          expect_busy(ops[0], 1'b1, "T0 + FRAME_LOAD - 1");
+          check(ops[1].rdata[15:0] == 16'(load), $sformatf(
+                "FRAME_LOAD reads %0d in T0 + FRAME_LOAD + 1, expected the new %0d",
+                ops[1].rdata[15:0], load));
+          check(power[1].rdata != power[0].rdata,
+                "CH_POWER read the same in T0-1 and T0+1, so the snapshot check is void");
+        end
+        1: begin
+          check(ops[0].rdata[15:0] == 16'(previous), $sformatf(
+                "FRAME_LOAD reads %0d in T0 + FRAME_LOAD, expected the old %0d",
+                ops[0].rdata[15:0], previous));
+          expect_busy(ops[1], 1'b0, "T0 + FRAME_LOAD + 2");
+          check(power[1].rdata == power[0].rdata, "CH_POWER changed before the end of T0");
+          check(power[2].rdata != power[1].rdata,
+                "CH_POWER read the same in T0 and T0+2, so the snapshot check is void");
+        end
+        default: begin
+          check(ops[0].rdata[15:0] == 16'(previous), $sformatf(
+                "FRAME_LOAD reads %0d in T0 + FRAME_LOAD - 2, expected the old %0d",
+                ops[0].rdata[15:0], previous));
+          expect_busy(ops[1], 1'b0, "T0 + FRAME_LOAD");
+        end
+      endcase
+      next_mix(following);
+    endtask
+
+    virtual task run();
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+      for (int c = 0; c < 5; c++) use_plant(c, FarWhite, -12.0 - 2.0 * c, 8.0 + c, 1.0 + c, 1'b0, 45.0);
+      set_channels(EnableShort, 0, 0, 0);
+      env.traffic.send_enable = EnableLong;
+      write(`MH_REG_IRQ_ENABLE, IrqAll);
+      start_run();
+      wait_frames(2);
+
+      note("shadow writes before an ignored strobe");
+      shadow_across_ignored();
+      note("STATUS.PENDING around T0");
+      pending_at_t0();
+      check_quiet("after the shadow cases");
+
+      // Two frames of each mix, polled from T0 and from T0+1
+      note("measuring the busy time of each mix");
+      wait_frames(1);
+      measure(EnableShort, 0, EnableShort);
+      measure(EnableShort, 1, EnableLong);
+      measure(EnableLong, 0, EnableLong);
+      measure(EnableLong, 1, EnableShort);
+
+      // Alternate the mixes so that FRAME_LOAD changes at every first idle cycle
+      note("reading around the first idle cycle of alternating mixes");
+      for (int i = 0; i < 6; i++) begin
+        exact(i / 2, (i % 2 == 0) ? EnableLong : EnableShort);
+      end
+      check(load_of[EnableShort] != load_of[EnableLong], "both mixes have the same load");
+      check_quiet("end");
+    endtask
+  endclass
+
   function automatic mh_tb_test mh_tb_create_meet_test(string name);
     case (name)
       "meet_channel": begin
@@ -732,6 +1553,16 @@ package mh_tb_meet_tests_pkg;
       end
       "reversal_in_comfort_noise": begin
         mh_tb_test_reversal_in_comfort_noise test;
+        test = new();
+        return test;
+      end
+      "register_map": begin
+        mh_tb_test_register_map test;
+        test = new();
+        return test;
+      end
+      "status_timing": begin
+        mh_tb_test_status_timing test;
         test = new();
         return test;
       end
