@@ -79,6 +79,7 @@ TESTS := \
 	dtd_sin_gap@mid dtd_fresh_delay@erle \
 	tone_detect@mid tone_reject@mid tone_release@mid tone_threshold@mid \
 	reset_in_t0@mid clear_in_double_talk@mid reversal_in_comfort_noise@mid register_map@mid status_timing@mid \
+	counter_wrap@mid detector_posting@mid \
 	small_wideband@small busy_strobe@small busy_strobe@small:2 \
 	basic@odd random_traffic@odd reset_mid_traffic@odd mode_mix@odd \
 	basic@ship mode_switch_all@ship frame_load_wb@ship

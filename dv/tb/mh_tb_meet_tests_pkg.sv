@@ -1534,6 +1534,335 @@ package mh_tb_meet_tests_pkg;
     endtask
   endclass
 
+  // A 16-bit channel counter wraps at its width, with both streams overrunning one entry
+  class mh_tb_test_counter_wrap extends mh_tb_test;
+    localparam int Channel = 2;
+    localparam longint Cycles = 32800;
+
+    function new();
+      super.new("counter_wrap");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = 4;
+      set_watchdog(frames + 8);
+    endfunction
+
+    virtual task run();
+      longint start;
+      longint wrap;
+      mh_tb_apb_op ops[$];
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+      write(`MH_REG_IRQ_ENABLE, 32'h1 << `MH_IRQ_OVERRUN);
+
+      // One beat per stream and cycle for one entry before the first strobe
+      start = env.now + 20;
+      for (longint i = 0; i < Cycles; i++) begin
+        env.add_beat(Rin, start + i, Channel, 0, 16'(rng.next()));
+        env.add_beat(Sin, start + i, Channel, 0, 16'(rng.next()));
+      end
+      note($sformatf("%0d cycles of beats for channel %0d on both streams from cycle %0d", Cycles,
+                     Channel, start));
+
+      // The count after the handshakes of cycles start .. c-2 is 2*(c-2-start)
+      wrap = start + 2 + 32768;
+      ops.push_back(env.queue_apb(1'b0, channel_reg(Channel, `MH_REG_CH_OVERRUN_COUNT), 0,
+                                  wrap - 1));
+      ops.push_back(env.queue_apb(1'b0, channel_reg(Channel, `MH_REG_CH_OVERRUN_COUNT), 0,
+                                  wrap + 1));
+      ops.push_back(env.queue_apb(1'b1, `MH_REG_OVERRUN_FLAGS, 32'hFFFF_FFFF, wrap + 3));
+      ops.push_back(env.queue_apb(1'b0, `MH_REG_OVERRUN_FLAGS, 0, wrap + 5));
+      ops.push_back(env.queue_apb(1'b0, channel_reg(Channel, `MH_REG_CH_OVERRUN_COUNT), 0,
+                                  start + Cycles + 4));
+      foreach (ops[i]) begin
+        wait_done(ops[i]);
+        check(ops[i].done_cycle == ops[i].target, "a transfer around the wrap missed its cycle");
+      end
+      note($sformatf("CH_OVERRUN_COUNT reads %s in cycle %0d, %s in cycle %0d and %s at the end",
+                     mh_tb_hex(ops[0].rdata), ops[0].done_cycle, mh_tb_hex(ops[1].rdata),
+                     ops[1].done_cycle, mh_tb_hex(ops[4].rdata)));
+      check(ops[0].rdata == 32'h0000_FFFE, $sformatf(
+            "CH_OVERRUN_COUNT reads %s before the wrap, expected 0x0000FFFE",
+            mh_tb_hex(ops[0].rdata)));
+      check(ops[1].rdata == 32'h0000_0002, $sformatf(
+            "CH_OVERRUN_COUNT reads %s after the wrap, expected 0x00000002 (no saturation)",
+            mh_tb_hex(ops[1].rdata)));
+      check(ops[3].rdata == 32'h1 << Channel, $sformatf(
+            "OVERRUN_FLAGS reads %s after a W1C while overruns go on", mh_tb_hex(ops[3].rdata)));
+      check(ops[4].rdata == 32'((2 * (Cycles - 1)) % 65536), $sformatf(
+            "CH_OVERRUN_COUNT reads %s after %0d overruns", mh_tb_hex(ops[4].rdata),
+            2 * (Cycles - 1)));
+      expect_field(`MH_REG_IRQ_STATUS, 32'h1 << `MH_IRQ_OVERRUN, 32'h1 << `MH_IRQ_OVERRUN,
+                   "IRQ_STATUS.OVERRUN");
+
+      // The last beat of the entry is the one processed
+      set_channels(32'h1 << Channel, 0, 0, 0);
+      start_run();
+      for (int f = 1; f <= frames; f++) begin
+        wait_frames(1);
+        check_quiet($sformatf("frame %0d", f));
+      end
+    endtask
+  endclass
+
+  // Detector events against W1C writes, restarts, clears, ignored strobes and reset at the
+  // strobe that posts them
+  class mh_tb_test_detector_posting extends mh_tb_test;
+    localparam int FrameLimit = 120;
+    localparam int ToneEven = 4;
+    localparam int ToneOdd = 5;
+    localparam int ToneLong = 6;
+    localparam int ToneNarrow = 2;
+    localparam int NumDetectorBits = 4;
+
+    // Settings of event_timing that raise every detector event on random traffic
+    localparam bit [31:0] NccNeverTrained = 32'hFF06_C000;
+    localparam bit [31:0] EpcOnAnyDrop = 32'h0001_0000;
+    localparam bit [31:0] DivergeEarly = 32'h0002_7FFF;
+    localparam bit [31:0] ToneShortBlocks = 32'h0000_0202;
+    localparam bit [31:0] ToneAnySignal = 32'h0000_0001;
+    localparam bit [31:0] ToneAnyInterval = 32'h00FF_0101;
+
+    int detector_bits[NumDetectorBits];
+    bit lost[NumDetectorBits];
+    bit won[NumDetectorBits];
+    bit [31:0] enable;
+    bit [31:0] wideband;
+    int round;
+
+    function new();
+      super.new("detector_posting");
+      detector_bits = '{`MH_IRQ_EPC, `MH_IRQ_DIVERGE, `MH_IRQ_TONE_ANSWER, `MH_IRQ_TONE_REVERSAL};
+      foreach (lost[i]) begin
+        lost[i] = 1'b0;
+        won[i] = 1'b0;
+      end
+      round = 0;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = FrameLimit + 12;
+      set_watchdog(frames);
+    endfunction
+
+    function bit [31:0] tone_enable(int count);
+      bit [31:0] value;
+      value = 0;
+      value[(count % 2 == 0) ? ToneEven : ToneOdd] = 1'b1;
+      value[ToneLong] = count % 4 != 3;
+      value[ToneNarrow] = count % 8 != 7;
+      return value;
+    endfunction
+
+    // Detector bits whose events the next accepted strobe posts
+    function bit [31:0] pending_bits();
+      bit [31:0] bits;
+      bits = 0;
+      foreach (detector_bits[i]) bits[detector_bits[i]] = env.regs.detector_irq_pending[detector_bits[i]];
+      return bits;
+    endfunction
+
+    function bit all_placed();
+      foreach (lost[i]) if (!lost[i] || !won[i]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Move the tone disabler on for the next strobe
+    function void queue_tone_step(longint target);
+      round++;
+      void'(env.queue_apb(1'b1, `MH_REG_CH_TONE_ENABLE, tone_enable(round), target));
+    endfunction
+
+    // A W1C in T0 of the posting strobe loses, one in T0 + 1 wins
+    task w1c_round();
+      longint x;
+      bit [31:0] bits;
+      bit win;
+      mh_tb_apb_op ops[$];
+      x = env.next_t0();
+      bits = pending_bits();
+      win = round % 2 == 1;
+      queue_tone_step(x - 200);
+      ops.push_back(env.queue_apb(1'b1, `MH_REG_IRQ_STATUS, IrqAll, x - 100));
+      ops.push_back(env.queue_apb(1'b1, `MH_REG_IRQ_STATUS, bits, win ? x + 1 : x));
+      ops.push_back(env.queue_apb(1'b0, `MH_REG_IRQ_STATUS, 0, x + 3));
+      foreach (ops[i]) begin
+        wait_done(ops[i]);
+        check(ops[i].done_cycle == ops[i].target, "a status transfer missed its cycle");
+      end
+      foreach (detector_bits[i]) begin
+        if (!bits[detector_bits[i]]) continue;
+        if (win) begin
+          check(!ops[2].rdata[detector_bits[i]], $sformatf(
+                "IRQ_STATUS bit %0d still set after a W1C in T0 + 1 of its posting strobe",
+                detector_bits[i]));
+          won[i] = 1'b1;
+        end else begin
+          check(ops[2].rdata[detector_bits[i]], $sformatf(
+                "IRQ_STATUS bit %0d cleared by a W1C in T0 of its posting strobe",
+                detector_bits[i]));
+          lost[i] = 1'b1;
+        end
+      end
+    endtask
+
+    // Read a count in the cycle before and after a strobe's posting
+    task counts_around(longint x, output bit [31:0] epc_before, output bit [31:0] epc_after,
+                       output bit [31:0] diverge_before, output bit [31:0] diverge_after);
+      mh_tb_apb_op ops[$];
+      ops.push_back(env.queue_apb(1'b0, `MH_REG_EPC_COUNT, 0, x - 2));
+      ops.push_back(env.queue_apb(1'b0, `MH_REG_DIVERGE_COUNT, 0, x));
+      ops.push_back(env.queue_apb(1'b0, `MH_REG_EPC_COUNT, 0, x + 2));
+      ops.push_back(env.queue_apb(1'b0, `MH_REG_DIVERGE_COUNT, 0, x + 4));
+      foreach (ops[i]) wait_done(ops[i]);
+      epc_before = ops[0].rdata;
+      diverge_before = ops[1].rdata;
+      epc_after = ops[2].rdata;
+      diverge_after = ops[3].rdata;
+    endtask
+
+    // Wait for a frame with EPC and divergence events to post
+    task frame_with_events(string label);
+      for (int f = 0; f < 40; f++) begin
+        if (env.regs.epc_pending > 0 && env.regs.diverge_pending > 0) return;
+        wait_frames(1);
+      end
+      fail({"no frame with EPC and divergence events for ", label});
+    endtask
+
+    // Every channel restarts and is cleared at the strobe that posts its events
+    task restart_at_posting();
+      longint x;
+      int unsigned epc;
+      int unsigned diverge;
+      bit [31:0] epc_before;
+      bit [31:0] epc_after;
+      bit [31:0] diverge_before;
+      bit [31:0] diverge_after;
+      frame_with_events("the restart");
+      x = env.next_t0();
+      epc = env.regs.epc_pending;
+      diverge = env.regs.diverge_pending;
+      wideband = wideband ^ enable;
+      write(`MH_REG_CH_WIDEBAND, wideband);
+      write(`MH_REG_CH_CLEAR, enable);
+      env.traffic.send_wideband = wideband;
+      counts_around(x, epc_before, epc_after, diverge_before, diverge_after);
+      note($sformatf("%0d EPC and %0d divergence events posted at a strobe that restarts and clears every channel",
+                     epc, diverge));
+      check(epc_after == epc_before + epc && diverge_after == diverge_before + diverge, $sformatf(
+            "EPC_COUNT %0d to %0d and DIVERGE_COUNT %0d to %0d at a restarting strobe, expected increases of %0d and %0d",
+            epc_before, epc_after, diverge_before, diverge_after, epc, diverge));
+    endtask
+
+    // An ignored strobe posts nothing, and the next accepted one posts the events
+    task ignored_strobe();
+      longint t0;
+      longint x;
+      int unsigned epc;
+      int unsigned diverge;
+      mh_tb_apb_op ops[$];
+      bit [31:0] epc_before;
+      bit [31:0] epc_after;
+      bit [31:0] diverge_before;
+      bit [31:0] diverge_after;
+      frame_with_events("the ignored strobe");
+      t0 = env.frame.t0;
+      x = env.next_t0();
+      epc = env.regs.epc_pending;
+      diverge = env.regs.diverge_pending;
+      ops.push_back(env.queue_apb(1'b1, `MH_REG_IRQ_STATUS, IrqAll, t0 + 480));
+      ops.push_back(env.queue_apb(1'b0, `MH_REG_EPC_COUNT, 0, t0 + 490));
+      env.extra_strobe(t0 + 500);
+      ops.push_back(env.queue_apb(1'b0, `MH_REG_EPC_COUNT, 0, t0 + 503));
+      ops.push_back(env.queue_apb(1'b0, `MH_REG_DIVERGE_COUNT, 0, t0 + 505));
+      ops.push_back(env.queue_apb(1'b0, `MH_REG_IRQ_STATUS, 0, t0 + 507));
+      foreach (ops[i]) wait_done(ops[i]);
+      check(ops[4].rdata[`MH_IRQ_STROBE_ERR], "the strobe at T0 + 501 was not ignored");
+      check(ops[2].rdata == ops[1].rdata, $sformatf(
+            "EPC_COUNT went from %0d to %0d at an ignored strobe", ops[1].rdata, ops[2].rdata));
+      check((ops[4].rdata & pending_bits()) == 0, $sformatf(
+            "IRQ_STATUS %s after an ignored strobe, with detector events waiting",
+            mh_tb_hex(ops[4].rdata)));
+      counts_around(x, epc_before, epc_after, diverge_before, diverge_after);
+      check(epc_before == ops[2].rdata && diverge_before == ops[3].rdata,
+            "a detector count moved between the ignored and the accepted strobe");
+      check(epc_after == epc_before + epc && diverge_after == diverge_before + diverge, $sformatf(
+            "EPC_COUNT %0d to %0d and DIVERGE_COUNT %0d to %0d at the accepted strobe, expected increases of %0d and %0d",
+            epc_before, epc_after, diverge_before, diverge_after, epc, diverge));
+    endtask
+
+    // A reset between the frame that declares events and their strobe discards them
+    task reset_discards();
+      longint t0;
+      longint x;
+      mh_tb_apb_op ops[$];
+      frame_with_events("the reset");
+      t0 = env.frame.t0;
+      note($sformatf("reset at T0+600 with %0d EPC and %0d divergence events waiting",
+                     env.regs.epc_pending, env.regs.diverge_pending));
+      wait_apb_idle();
+      env.apply_reset(t0 + 600, 10);
+      x = env.next_t0();
+      wait_until(t0 + 612);
+      ops.push_back(env.queue_apb(1'b0, `MH_REG_EPC_COUNT, 0, x + 2));
+      ops.push_back(env.queue_apb(1'b0, `MH_REG_DIVERGE_COUNT, 0, x + 4));
+      ops.push_back(env.queue_apb(1'b0, `MH_REG_IRQ_STATUS, 0, x + 6));
+      ops.push_back(env.queue_apb(1'b0, `MH_REG_FRAME_COUNT, 0, x + 8));
+      foreach (ops[i]) wait_done(ops[i]);
+      check(ops[3].rdata == 1, $sformatf("FRAME_COUNT reads %0d after the first strobe since reset",
+                                         ops[3].rdata));
+      check(ops[0].rdata == 0 && ops[1].rdata == 0, $sformatf(
+            "EPC_COUNT %0d and DIVERGE_COUNT %0d after the first strobe since reset",
+            ops[0].rdata, ops[1].rdata));
+      check((ops[2].rdata & 32'h0000_0780) == 0, $sformatf(
+            "IRQ_STATUS %s after the first strobe since reset", mh_tb_hex(ops[2].rdata)));
+    endtask
+
+    virtual task run();
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+      enable = channel_mask() & ~32'h80;
+      wideband = enable & ~(32'h1 << ToneNarrow);
+      set_channels(enable, wideband, 0, 0);
+      write(`MH_REG_IRQ_ENABLE, IrqAll);
+      write_check(`MH_REG_DTD_NCC, NccNeverTrained);
+      write_check(`MH_REG_EPC_DETECT, EpcOnAnyDrop);
+      write_check(`MH_REG_DIVERGE, DivergeEarly);
+      write_check(`MH_REG_TONE_BLOCK, ToneShortBlocks);
+      write_check(`MH_REG_TONE_LEVEL, ToneAnySignal);
+      write_check(`MH_REG_TONE_TIMING, ToneAnyInterval);
+      write_check(`MH_REG_CH_TONE_ENABLE, tone_enable(0));
+      start_run();
+      wait_frames(2);
+
+      // W1C against the posting of each detector bit, in T0 and in T0 + 1
+      while (!all_placed() && frame_number() < FrameLimit) begin
+        wait_frames(1);
+        if (pending_bits() != 0) w1c_round();
+        else queue_tone_step(env.next_t0() - 200);
+      end
+      foreach (detector_bits[i]) begin
+        check(lost[i] && won[i], $sformatf(
+              "IRQ_STATUS bit %0d: W1C in T0 %s, in T0 + 1 %s", detector_bits[i],
+              lost[i] ? "placed" : "never placed", won[i] ? "placed" : "never placed"));
+      end
+      note($sformatf("every detector bit met a W1C in T0 and in T0 + 1 of its posting strobe by frame %0d",
+                     frame_number()));
+      check_quiet("after the W1C rounds");
+
+      restart_at_posting();
+      wait_frames(1);
+      ignored_strobe();
+      check_quiet("after the ignored strobe");
+      reset_discards();
+    endtask
+  endclass
+
   function automatic mh_tb_test mh_tb_create_meet_test(string name);
     case (name)
       "meet_channel": begin
@@ -1563,6 +1892,16 @@ package mh_tb_meet_tests_pkg;
       end
       "status_timing": begin
         mh_tb_test_status_timing test;
+        test = new();
+        return test;
+      end
+      "counter_wrap": begin
+        mh_tb_test_counter_wrap test;
+        test = new();
+        return test;
+      end
+      "detector_posting": begin
+        mh_tb_test_detector_posting test;
         test = new();
         return test;
       end
