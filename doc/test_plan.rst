@@ -249,6 +249,62 @@ Tests
      - A strobe after the last slot but while the engine is busy is ignored,
        and one after the engine is idle is accepted, with
        ``STATUS.ENGINE_BUSY`` read before each of them
+   * - ``register_map``
+     - mid
+     - The register header against the register tables of the
+       specification, which the test carries. A small C++ file includes the
+       header and hands its addresses, reset values, fields and constants to
+       the test, so every register and channel word must sit at its address
+       with its reset value and fields, and no field may be missing on either
+       side. Every word of the APB space is read after reset: listed words
+       give their reset values, and every other word gives ``PSLVERR`` and
+       zero. After four frames of traffic with faults, with the strobes
+       stopped, every unlisted word is written with all ones and with zero and
+       every read-only word with all ones. The unlisted writes end with
+       ``PSLVERR`` and the read-only ones without it, and no listed word reads
+       differently afterwards. Every shadowed register written with all ones
+       reads exactly its defined bits, and zero after a write of zero.
+       ``CH_CLEAR`` gathers requests and keeps them through a zero write,
+       ``IRQ_ENABLE`` keeps its eleven bits, and every W1C register keeps its
+       bits on a zero write and clears exactly the bits written as one. Writes
+       to RW, W1C, read-only and unlisted words leave ``STATUS.PENDING`` clear
+   * - ``status_timing``
+     - mid
+     - Writes of ``MU``, ``CH_FREEZE`` and ``CH_CLEAR`` before a strobe that
+       is ignored while the engine is busy. ``STATUS.PENDING`` stays set and
+       ``CH_CLEAR`` still reads the request after the ignored strobe, the
+       passes after it are held to the model with the old configuration, and
+       the next accepted strobe clears PENDING and takes the request.
+       PENDING reads zero in T0 + 1 after a write in T0-1, and stays set
+       until the next strobe after a write in T0. ``STATUS`` is polled every
+       other cycle from T0 and from T0 + 1 for two channel mixes, which places
+       the first idle cycle at exactly T0 + ``FRAME_LOAD``. With the mixes
+       alternating, so that ``FRAME_LOAD`` changes in every frame,
+       ``ENGINE_BUSY`` reads one in T0 + ``FRAME_LOAD`` - 1 and zero in
+       T0 + ``FRAME_LOAD``, ``FRAME_LOAD`` reads the old load in
+       T0 + ``FRAME_LOAD`` and the new one a cycle later, and ``CH_POWER``
+       keeps its snapshot through T0 and reads the new one in T0 + 1
+   * - ``counter_wrap``
+     - mid
+     - Both streams send a beat for one entry in each of 32,800 cycles before
+       the first strobe, so ``CH_OVERRUN_COUNT`` passes 65,535. It reads
+       0xFFFE and then 0x0002 across the wrap, with no saturation, and a W1C
+       of ``OVERRUN_FLAGS`` loses against the overruns of the same cycles. The
+       last beat of the entry is the one processed at the first strobe. The
+       other counters are too wide, or count too few events per frame, to
+       wrap in a simulation
+   * - ``detector_posting``
+     - mid
+     - The detector and tone settings of ``event_timing`` raise EPC,
+       divergence, ANSWER and REVERSAL events on random traffic. Each of the
+       four ``IRQ_STATUS`` bits meets a W1C in T0 of the strobe that posts it,
+       which leaves the bit set, and one in T0 + 1, which clears it. Events
+       posted at a strobe that restarts and clears every channel still raise
+       ``EPC_COUNT`` and ``DIVERGE_COUNT`` by the events of the frame. An
+       ignored strobe between a frame's events and their posting moves no
+       count or bit, and the next accepted strobe posts them all. A reset with
+       events waiting leaves both counts and the detector bits at zero after
+       the first strobe since reset
    * - ``mode_switch_all``
      - ship
      - All 32 channels switch to wideband and back to narrowband at one strobe,
@@ -1025,8 +1081,8 @@ review worked through are covered as follows.
      - ``mode_switch_all``, and ``c_corner_all_to_wideband`` and
        ``c_corner_all_to_narrowband``
    * - An APB write in the last cycle before a strobe
-     - ``mode_switch_all``, ``enable_disable``, ``random_traffic`` and
-       ``slot_2000``, and ``c_corner_write_before_strobe``
+     - ``mode_switch_all``, ``enable_disable``, ``random_traffic``,
+       ``slot_2000`` and ``status_timing``, and ``c_corner_write_before_strobe``
    * - An echo-path jump during double talk
      - ``dtd_echo_jump``
    * - Full-scale clipped Sin under far-end silence

@@ -1344,23 +1344,32 @@ package mh_tb_meet_tests_pkg;
       wait_frames(1);
       t0 = env.frame.t0;
       x = env.next_t0();
-      note($sformatf("writes of MU and CH_FREEZE before an ignored strobe at T0+40 of the frame from %0d", t0));
+      note($sformatf("writes of MU, CH_FREEZE and CH_CLEAR before an ignored strobe at T0+40 of the frame from %0d",
+                     t0));
       ops.push_back(write_op(`MH_REG_MU, 32'h0000_2000, t0 + 20));
       ops.push_back(write_op(`MH_REG_CH_FREEZE, 32'h0000_0008, t0 + 22));
       ops.push_back(read_at(`MH_REG_STATUS, t0 + 24));
+      ops.push_back(write_op(`MH_REG_CH_CLEAR, 32'h0000_0002, t0 + 26));
       env.extra_strobe(t0 + 40);
       ops.push_back(read_at(`MH_REG_STATUS, t0 + 44));
       ops.push_back(read_at(`MH_REG_MU, t0 + 46));
+      ops.push_back(read_at(`MH_REG_CH_CLEAR, t0 + 48));
       ops.push_back(read_at(`MH_REG_STATUS, x - 2));
       ops.push_back(read_at(`MH_REG_STATUS, x + 1));
+      ops.push_back(read_at(`MH_REG_CH_CLEAR, x + 3));
       foreach (ops[i]) settle(ops[i], $sformatf("transfer %0d around the ignored strobe", i));
       expect_pending(ops[2], 1'b1, "after the writes");
-      expect_pending(ops[3], 1'b1, "after the ignored strobe");
-      expect_busy(ops[3], 1'b1, "after the ignored strobe");
-      check(ops[4].rdata == 32'h0000_2000, $sformatf("MU reads %s after the ignored strobe",
-                                                     mh_tb_hex(ops[4].rdata)));
-      expect_pending(ops[5], 1'b1, "before the next accepted strobe");
-      expect_pending(ops[6], 1'b0, "after the accepted strobe");
+      expect_pending(ops[4], 1'b1, "after the ignored strobe");
+      expect_busy(ops[4], 1'b1, "after the ignored strobe");
+      check(ops[5].rdata == 32'h0000_2000, $sformatf("MU reads %s after the ignored strobe",
+                                                     mh_tb_hex(ops[5].rdata)));
+      check(ops[6].rdata == 32'h0000_0002, $sformatf(
+            "CH_CLEAR reads %s after the ignored strobe, expected the request still pending",
+            mh_tb_hex(ops[6].rdata)));
+      expect_pending(ops[7], 1'b1, "before the next accepted strobe");
+      expect_pending(ops[8], 1'b0, "after the accepted strobe");
+      check(ops[9].rdata == 0, $sformatf("CH_CLEAR reads %s after the accepted strobe took it",
+                                         mh_tb_hex(ops[9].rdata)));
       check(env.frame.strobes_ignored == 1 && env.frame.t0 == x,
             "the strobe at T0+40 was not the one ignored");
       read(`MH_REG_FRAME_LOAD, load);
