@@ -1417,7 +1417,9 @@ package mh_tb_meet_tests_pkg;
       x = env.next_t0();
       mix = env.regs.shadow[`MH_REG_CH_ENABLE];
       window = load_of.exists(mix) ? load_of[mix] + PollMargin : env.period / 4;
-      for (longint c = x + parity; c <= x + window; c += 2) ops.push_back(read_at(`MH_REG_STATUS, c));
+      for (longint c = x + parity; c <= x + window; c += 2) begin
+        ops.push_back(read_at(`MH_REG_STATUS, c));
+      end
       wait_done(ops[$]);
       idle_read = -1;
       foreach (ops[i]) begin
@@ -1512,7 +1514,9 @@ package mh_tb_meet_tests_pkg;
     virtual task run();
       if (!require_sizes(8, 64, 32, 64)) return;
       wait_reset_done();
-      for (int c = 0; c < 5; c++) use_plant(c, FarWhite, -12.0 - 2.0 * c, 8.0 + c, 1.0 + c, 1'b0, 45.0);
+      for (int c = 0; c < 5; c++) begin
+        use_plant(c, FarWhite, -12.0 - 2.0 * c, 8.0 + c, 1.0 + c, 1'b0, 45.0);
+      end
       set_channels(EnableShort, 0, 0, 0);
       env.traffic.send_enable = EnableLong;
       write(`MH_REG_IRQ_ENABLE, IrqAll);
@@ -1671,7 +1675,9 @@ package mh_tb_meet_tests_pkg;
     function bit [31:0] pending_bits();
       bit [31:0] bits;
       bits = 0;
-      foreach (detector_bits[i]) bits[detector_bits[i]] = env.regs.detector_irq_pending[detector_bits[i]];
+      foreach (detector_bits[i]) begin
+        bits[detector_bits[i]] = env.regs.detector_irq_pending[detector_bits[i]];
+      end
       return bits;
     endfunction
 
