@@ -4178,6 +4178,583 @@ package mh_tb_tests_pkg;
     endtask
   endclass
 
+  // Reset in mid-traffic after every port event, then a reset with every port used just after it
+  class mh_tb_test_reset_after_faults extends mh_tb_test;
+    localparam int Short = 0;
+    localparam int Twice = 1;
+    localparam int Unused = 6;
+    localparam int First = 3;
+    localparam int ResetCycles = 6;
+    bit [31:0] enable;
+    bit [31:0] wideband;
+    mh_tb_last_beat_observer beats;
+
+    function new();
+      super.new("reset_after_faults");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = 10;
+      set_watchdog(frames);
+    endfunction
+
+    function longint slot(int entry);
+      return env.frame.slot_cycle(entry);
+    endfunction
+
+    // A cycle after the generated beats of this interval and before the quiet check
+    function longint spare_cycle(int index);
+      return env.next_t0() - env.traffic.tail + 20 + 8 * index;
+    endfunction
+
+    function void remove_beat(int stream, int channel, int subframe);
+      for (int i = env.source[stream].queue.size() - 1; i >= 0; i--) begin
+        if (env.source[stream].queue[i].user == {5'(channel), 1'(subframe)}) begin
+          env.source[stream].queue.delete(i);
+          return;
+        end
+      end
+      fail($sformatf("no queued beat for channel %0d subframe %0d", channel, subframe));
+    endfunction
+
+    // Move queued beats out of first .. last, so that placed beats keep their cycles
+    function void clear_window(longint first, longint last);
+      mh_tb_beat_t moved[$];
+      for (int s = 0; s < 2; s++) begin
+        moved.delete();
+        for (int i = env.source[s].queue.size() - 1; i >= 0; i--) begin
+          if (env.source[s].queue[i].cycle >= first && env.source[s].queue[i].cycle <= last) begin
+            moved.push_back(env.source[s].queue[i]);
+            env.source[s].queue.delete(i);
+          end
+        end
+        foreach (moved[i]) env.source[s].add(last + 1 + 4 * i, moved[i].user, moved[i].data);
+      end
+    endfunction
+
+    // Every word must read non-zero, so that the reset has something to clear
+    task expect_raised(bit [11:0] addr, string what);
+      bit [31:0] value;
+      read(addr, value);
+      check(value != 0, $sformatf("%s reads zero before the reset", what));
+    endtask
+
+    // Every counter, flag and channel word that an event can set reads zero
+    task expect_cleared(string label);
+      bit [11:0] counters[$];
+      counters = '{`MH_REG_IRQ_STATUS, `MH_REG_IRQ_ENABLE, `MH_REG_FRAME_COUNT,
+                   `MH_REG_STROBE_ERR_COUNT, `MH_REG_PROTOCOL_COUNT, `MH_REG_LATE_SOUT_COUNT,
+                   `MH_REG_LATE_ROUT_COUNT, `MH_REG_EPC_COUNT, `MH_REG_DIVERGE_COUNT,
+                   `MH_REG_UNDERRUN_FLAGS, `MH_REG_OVERRUN_FLAGS, `MH_REG_DROP_FLAGS,
+                   `MH_REG_CH_CLEAR, `MH_REG_CH_ENABLE, `MH_REG_CH_WIDEBAND};
+      foreach (counters[i]) begin
+        expect_reg(counters[i], 0, $sformatf("%s: %s", label, mh_tb_hex(32'(counters[i]))));
+      end
+      expect_field(`MH_REG_STATUS, 32'h1, 0, {label, ": STATUS.PENDING"});
+      for (int c = 0; c < env.num_channels; c++) begin
+        expect_reg(channel_reg(c, `MH_REG_CH_STATE), 0, $sformatf("%s: CH_STATE of %0d", label, c));
+        expect_reg(channel_reg(c, `MH_REG_CH_POWER), 0, $sformatf("%s: CH_POWER of %0d", label, c));
+        expect_reg(channel_reg(c, `MH_REG_CH_L1), 0, $sformatf("%s: CH_L1 of %0d", label, c));
+        expect_reg(channel_reg(c, `MH_REG_CH_UNDERRUN_COUNT), 0, $sformatf(
+                   "%s: CH_UNDERRUN_COUNT of %0d", label, c));
+        expect_reg(channel_reg(c, `MH_REG_CH_OVERRUN_COUNT), 0, $sformatf(
+                   "%s: CH_OVERRUN_COUNT of %0d", label, c));
+        expect_reg(channel_reg(c, `MH_REG_CH_DROP_COUNT), 0, $sformatf(
+                   "%s: CH_DROP_COUNT of %0d", label, c));
+      end
+      check(!env.irq_prev, {label, ": irq high"});
+    endtask
+
+    // Raise every port event in frames 1 and 2
+    task raise_events();
+      longint t0;
+
+      // Missing, duplicate, illegal and unexpected beats, and an early strobe
+      t0 = env.frame.t0;
+      remove_beat(Rin, Short, 0);
+      env.add_beat(Rin, spare_cycle(0), Twice, 0, 16'h1357);
+      env.add_beat(Rin, spare_cycle(1), env.num_channels, 0, 16'h0BAD);
+      env.add_beat(Sin, spare_cycle(1), 31, 1, 16'h0BAD);
+      env.add_beat(Rin, spare_cycle(2), Unused, 0, 16'h2468);
+      env.extra_strobe(t0 + 2);
+      check_quiet("events sent");
+
+      // Drops and late handshakes on both streams
+      wait_frames(1);
+      env.sink[Sout].add_stall(slot(2), slot(4) + 1);
+      env.sink[Rout].add_stall(slot(6), slot(6) + 1);
+      check_quiet("events sorted and stalled");
+      expect_raised(`MH_REG_STROBE_ERR_COUNT, "STROBE_ERR_COUNT");
+      expect_raised(`MH_REG_PROTOCOL_COUNT, "PROTOCOL_COUNT");
+      expect_raised(`MH_REG_LATE_SOUT_COUNT, "LATE_SOUT_COUNT");
+      expect_raised(`MH_REG_LATE_ROUT_COUNT, "LATE_ROUT_COUNT");
+      expect_raised(`MH_REG_UNDERRUN_FLAGS, "UNDERRUN_FLAGS");
+      expect_raised(`MH_REG_OVERRUN_FLAGS, "OVERRUN_FLAGS");
+      expect_raised(`MH_REG_DROP_FLAGS, "DROP_FLAGS");
+      expect_raised(channel_reg(Short, `MH_REG_CH_UNDERRUN_COUNT), "CH_UNDERRUN_COUNT");
+      expect_raised(channel_reg(Twice, `MH_REG_CH_OVERRUN_COUNT), "CH_OVERRUN_COUNT");
+      expect_raised(channel_reg(1, `MH_REG_CH_DROP_COUNT), "CH_DROP_COUNT");
+      expect_raised(channel_reg(0, `MH_REG_CH_POWER), "CH_POWER");
+      expect_field(`MH_REG_IRQ_STATUS, 32'h7F, 32'h7F, "IRQ_STATUS before the reset");
+      check(env.irq_prev, "irq low before the reset");
+    endtask
+
+    // Reset in a slot whose beat drops, with an overrun and an illegal beat in its last cycle
+    // before and a strobe pulse in its last cycle, all of which the reset must swallow
+    task reset_with_events_in_flight();
+      longint start;
+      longint released;
+
+      wait_frames(1);
+      start = slot(6);
+      released = start + ResetCycles;
+      clear_window(start - 40, released + 2);
+      env.sink[Sout].add_stall(slot(4), released + 4);
+      env.add_beat(Rin, start - 30, Twice, 0, 16'h1111);
+      env.add_beat(Rin, start - 1, Twice, 0, 16'h2222);
+      env.add_beat(Sin, start - 1, env.num_channels + 1, 0, 16'h0BAD);
+      env.extra_strobe(released - 1);
+      env.apply_reset(start, ResetCycles);
+      wait_until(start);
+      check(env.frame.out_valid[Sout] && env.frame.out_entry[Sout].user == 6'd4,
+            "Sout beat of entry 4 not held into the reset");
+      check(env.accept_cycle[Rin] == start - 1 && env.accept_cycle[Sin] == start - 1,
+            "the beats of the cycle before the reset were not taken then");
+      note($sformatf("reset at T0+%0d (cycle %0d) for %0d cycles, strobe pulse in cycle %0d",
+                     start - env.frame.t0, start, ResetCycles, released - 1));
+      wait_until(released + 1);
+      check(!env.frame.any_accepted, "the model took the strobe pulse of the last reset cycle");
+      expect_cleared("after the reset");
+    endtask
+
+    // Strobe pulse, beat on each input and CH_ENABLE write all in the first cycle after reset
+    task reset_then_first_cycle();
+      longint start;
+      longint released;
+      bit [15:0] rin_data;
+      bit [15:0] sin_data;
+      mh_tb_apb_op enable_write;
+
+      env.stop_strobes();
+      env.traffic_on = 1'b0;
+      wait_until(env.frame.last_slot_passed_at() + 4);
+      while (env.source[Rin].queue.size() > 0 || env.source[Sin].queue.size() > 0 ||
+             env.source[Rin].valid || env.source[Sin].valid) begin
+        wait_cycles(64);
+      end
+      wait_apb_idle();
+      start = env.now + 40;
+      released = start + 2;
+      rin_data = 16'(rng.range(-12000, 12000));
+      sin_data = 16'(rng.range(-12000, 12000));
+      env.extra_strobe(released);
+      env.add_beat(Rin, released, First, 0, rin_data);
+      env.add_beat(Sin, released, First, 0, sin_data);
+      enable_write = env.queue_apb(1'b1, `MH_REG_CH_ENABLE, 32'h1 << First, released);
+      env.apply_reset(start, released - start);
+      note($sformatf("reset in cycles %0d to %0d, every port used in cycle %0d", start,
+                     released - 1, released));
+
+      wait_until(released + 2);
+      check(env.accept_cycle[Rin] == released && env.accept_cycle[Sin] == released, $sformatf(
+            "beats of the first cycle after reset taken in cycles %0d and %0d, expected %0d",
+            env.accept_cycle[Rin],
+            env.accept_cycle[Sin],
+            released
+            ));
+      check(enable_write.done && enable_write.done_cycle == released, $sformatf(
+            "CH_ENABLE write completed in cycle %0d, expected %0d",
+            enable_write.done_cycle,
+            released
+            ));
+      check(env.frame.any_accepted && env.frame.t0 == released + 1,
+            "the model did not take the strobe of the first cycle after reset");
+      expect_reg(`MH_REG_FRAME_COUNT, 1, "FRAME_COUNT after the strobe of the first cycle");
+      expect_field(`MH_REG_STATUS, 32'h1, 0, "STATUS.PENDING after that strobe");
+
+      // Carry on with channel First alone
+      env.traffic.send_enable = 32'h1 << First;
+      env.traffic.send_wideband = 0;
+      env.start_strobes(released + env.period);
+      env.start_traffic();
+      check_quiet("frame 1 after the reset");
+      wait_frames(1);
+      check_quiet("frame 2 after the reset");
+      check(beats.cycle_seen[Rout][2*First] > released + env.period &&
+            beats.data[Rout][2*First] == rin_data, $sformatf(
+            "Rout of channel %0d carried %h in cycle %0d, expected the Rin beat %h of cycle %0d",
+            First,
+            beats.data[Rout][2*First],
+            beats.cycle_seen[Rout][2*First],
+            rin_data,
+            released
+            ));
+      check(beats.cycle_seen[Sout][2*First] > released + env.period &&
+            16'(beats.entry_seen[Sout][2*First].d) == sin_data, $sformatf(
+            "Sout of channel %0d came from Sin %h, expected the Sin beat %h of cycle %0d",
+            First,
+            16'(beats.entry_seen[Sout][2*First].d),
+            sin_data,
+            released
+            ));
+      expect_reg(`MH_REG_CH_ENABLE, 32'h1 << First, "CH_ENABLE written in the first cycle");
+      expect_reg(channel_reg(First, `MH_REG_CH_UNDERRUN_COUNT), 0, "CH_UNDERRUN_COUNT");
+      expect_reg(`MH_REG_PROTOCOL_COUNT, 0, "PROTOCOL_COUNT");
+      expect_reg(`MH_REG_FRAME_COUNT, 2, "FRAME_COUNT");
+      wait_frames(1);
+      check_quiet("frame 3 after the reset");
+    endtask
+
+    virtual task run();
+      wait_reset_done();
+      if (env.num_channels < 8) begin
+        env.log.fatal("test needs NUM_CHANNELS of 8 or more");
+        return;
+      end
+      beats = new();
+      env.frame.observer = beats;
+      enable = 32'h3F;
+      wideband = 32'h0A;
+      use_plant(0, FarWhite, -15.0, 10.0, 2.0, 1'b0, 45.0);
+      use_plant(First, FarWhite, -15.0, 12.0, 3.0, 1'b1, 45.0);
+      set_channels(enable, wideband, 0, 0);
+      write(`MH_REG_IRQ_ENABLE, IrqAll);
+      start_run();
+      wait_frames(1);
+      note("raising every port event");
+      raise_events();
+      note("reset with events in flight");
+      reset_with_events_in_flight();
+      set_channels(enable, wideband, 0, 0);
+      write(`MH_REG_IRQ_ENABLE, IrqAll);
+      for (int f = 1; f <= 3; f++) begin
+        wait_frames(1);
+        check_quiet($sformatf("frame %0d after the first reset", f));
+      end
+      note("reset with an access on every port in the first cycle after it");
+      reset_then_first_cycle();
+    endtask
+  endclass
+
+  // Output register at the edges of a slot: a stalled beat taken in the cycle before the next
+  // slot lets that slot load, one cycle later the next sample drops
+  class mh_tb_test_stall_slot_edges extends mh_tb_test;
+    mh_tb_last_beat_observer beats;
+    bit [31:0] late_base[2];
+    bit [31:0] drop_base[MaxChannels];
+
+    function new();
+      super.new("stall_slot_edges");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = 8;
+      set_watchdog(frames);
+    endfunction
+
+    function longint slot(int entry);
+      return env.frame.slot_cycle(entry);
+    endfunction
+
+    task read_base();
+      read(`MH_REG_LATE_SOUT_COUNT, late_base[Sout]);
+      read(`MH_REG_LATE_ROUT_COUNT, late_base[Rout]);
+      for (int c = 0; c < env.num_channels; c++) begin
+        read(channel_reg(c, `MH_REG_CH_DROP_COUNT), drop_base[c]);
+      end
+    endtask
+
+    // Late counts of both streams and the drops of one channel, all others unchanged
+    task expect_counts(string label, int late_sout, int late_rout, int channel, int drops);
+      bit [31:0] value;
+      read(`MH_REG_LATE_SOUT_COUNT, value);
+      check(value - late_base[Sout] == late_sout, $sformatf(
+            "%s: LATE_SOUT_COUNT rose by %0d, expected %0d", label, value - late_base[Sout],
+            late_sout));
+      read(`MH_REG_LATE_ROUT_COUNT, value);
+      check(value - late_base[Rout] == late_rout, $sformatf(
+            "%s: LATE_ROUT_COUNT rose by %0d, expected %0d", label, value - late_base[Rout],
+            late_rout));
+      for (int c = 0; c < env.num_channels; c++) begin
+        read(channel_reg(c, `MH_REG_CH_DROP_COUNT), value);
+        check(value - drop_base[c] == ((c == channel) ? drops : 0), $sformatf(
+              "%s: CH_DROP_COUNT of channel %0d rose by %0d, expected %0d",
+              label,
+              c,
+              value - drop_base[c],
+              (c == channel) ? drops : 0
+              ));
+      end
+    endtask
+
+    task expect_delivery(int stream, int entry, longint cycle, string label);
+      check(beats.cycle_seen[stream][entry] == cycle, $sformatf(
+            "%s: %s entry %0d taken in cycle T0+%0d, expected T0+%0d",
+            label,
+            (stream == Sout) ? "Sout" : "Rout",
+            entry,
+            beats.cycle_seen[stream][entry] - env.frame.t0,
+            cycle - env.frame.t0
+            ));
+    endtask
+
+    virtual task run();
+      bit [31:0] all;
+
+      wait_reset_done();
+      if (env.num_channels < 8) begin
+        env.log.fatal("test needs NUM_CHANNELS of 8 or more");
+        return;
+      end
+      beats = new();
+      env.frame.observer = beats;
+      all = channel_mask();
+      set_channels(all, all, 0, 0);
+      expect_config_at(1, all, all);
+      start_run();
+      mark_deliveries();
+      wait_frames(1);
+      check_quiet("frame 1");
+      read_base();
+
+      // Sout beat 2 taken in the cycle before slot 3 loads beat 3 there
+      wait_frames(1);
+      env.sink[Sout].add_stall(slot(2), slot(3) - 1);
+      wait_until(slot(3) + 2);
+      expect_delivery(Sout, 2, slot(3) - 1, "stall to the cycle before the next slot");
+      expect_delivery(Sout, 3, slot(3), "stall to the cycle before the next slot");
+      check_quiet("frame 2");
+      check_deliveries("frame 2");
+      expect_counts("stall to the cycle before the next slot", 1, 0, 0, 0);
+      read_base();
+
+      // Rout beat 6 taken in slot 7 itself, so sample 7 drops
+      wait_frames(1);
+      env.sink[Rout].add_stall(slot(6), slot(7));
+      wait_until(slot(7) + 2);
+      expect_delivery(Rout, 6, slot(7), "stall through the cycle before the next slot");
+      check_quiet("frame 3");
+      expect_counts("stall through the cycle before the next slot", 0, 1, 3, 1);
+      read_base();
+
+      // Both streams drop subframe 1 of channel 5 in one cycle
+      wait_frames(1);
+      env.sink[Sout].add_stall(slot(10), slot(11) + 1);
+      env.sink[Rout].add_stall(slot(10), slot(11) + 1);
+      wait_until(slot(11) + 3);
+      expect_delivery(Sout, 10, slot(11) + 1, "both streams stalled over slot 11");
+      expect_delivery(Rout, 10, slot(11) + 1, "both streams stalled over slot 11");
+      check_quiet("frame 4");
+      expect_counts("both streams stalled over slot 11", 1, 1, 5, 2);
+      expect_field(`MH_REG_DROP_FLAGS, 32'h1 << 5, 32'h1 << 5, "DROP_FLAGS of channel 5");
+      expect_field(`MH_REG_IRQ_STATUS, 32'h1 << `MH_IRQ_DROP, 32'h1 << `MH_IRQ_DROP,
+                   "IRQ_STATUS.DROP");
+      read_base();
+
+      // A stall in the cycle before a slot with the register empty, and one in the slot cycle
+      wait_frames(1);
+      env.sink[Sout].add_stall(slot(12) - 1, slot(12));
+      env.sink[Rout].add_stall(slot(14), slot(14) + 1);
+      wait_until(slot(14) + 3);
+      expect_delivery(Sout, 12, slot(12), "stall in the cycle before the slot");
+      expect_delivery(Rout, 14, slot(14) + 1, "stall in the slot cycle");
+      check_quiet("frame 5");
+      expect_counts("stalls of one cycle", 0, 1, 0, 0);
+
+      // Every sample of the frames after the first is delivered or counted as dropped
+      for (int f = 6; f <= frames; f++) begin
+        wait_frames(1);
+        check_quiet($sformatf("frame %0d", f));
+      end
+      check(env.frame.beats_dropped[Sout] == 1 && env.frame.beats_dropped[Rout] == 2, $sformatf(
+            "model dropped %0d Sout and %0d Rout beats, expected 1 and 2",
+            env.frame.beats_dropped[Sout],
+            env.frame.beats_dropped[Rout]
+            ));
+    endtask
+  endclass
+
+  // Input beats at full rate on both streams, across accepted and ignored strobes
+  class mh_tb_test_input_burst extends mh_tb_test;
+    localparam int Twice = 1;
+    localparam int Repeats = 3;
+    localparam int IllegalCycles = 4;
+    bit [31:0] enable;
+    bit [31:0] wideband;
+    bit [5:0] entries[$];
+    mh_tb_last_beat_observer beats;
+    bit [15:0] last_rin;
+    bit [15:0] last_sin;
+
+    function new();
+      super.new("input_burst");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = 9;
+      set_watchdog(frames);
+    endfunction
+
+    function bit [15:0] sample();
+      return 16'(rng.range(-10000, 10000));
+    endfunction
+
+    // Entries from first to last of the expected list, one per cycle on both streams
+    function void burst(longint cycle, int first, int last, bit reverse);
+      int index;
+      for (int i = 0; i <= last - first; i++) begin
+        index = reverse ? last - i : first + i;
+        env.add_beat(Rin, cycle + i, entries[index][5:1], entries[index][0], sample());
+        env.add_beat(Sin, cycle + i, entries[index][5:1], entries[index][0], sample());
+      end
+    endfunction
+
+    function longint middle();
+      return env.frame.t0 + env.period / 2;
+    endfunction
+
+    task expect_overruns(string label, int channel, int count);
+      for (int c = 0; c < env.num_channels; c++) begin
+        expect_reg(channel_reg(c, `MH_REG_CH_OVERRUN_COUNT), (c == channel) ? count : 0,
+                   $sformatf("%s: CH_OVERRUN_COUNT of channel %0d", label, c));
+      end
+    endtask
+
+    // Every beat of a burst is taken in the cycle it is offered
+    task expect_taken(longint cycle, string label);
+      wait_until(cycle + 1);
+      check(env.accept_cycle[Rin] == cycle && env.accept_cycle[Sin] == cycle, $sformatf(
+            "%s: last beats taken in cycles %0d and %0d, expected %0d",
+            label,
+            env.accept_cycle[Rin],
+            env.accept_cycle[Sin],
+            cycle
+            ));
+    endtask
+
+    virtual task run();
+      int count;
+      int half;
+      longint t0;
+      longint swap_t0;
+      longint ignored;
+
+      wait_reset_done();
+      if (env.num_channels < 8) begin
+        env.log.fatal("test needs NUM_CHANNELS of 8 or more");
+        return;
+      end
+      beats = new();
+      env.frame.observer = beats;
+      enable = channel_mask();
+      wideband = 32'h5555_5555 & channel_mask();
+      for (int c = 0; c < env.num_channels; c++) begin
+        entries.push_back({5'(c), 1'b0});
+        if (wideband[c]) entries.push_back({5'(c), 1'b1});
+      end
+      count = entries.size();
+      half = count / 2;
+      set_channels(enable, wideband, 0, 0);
+      write(`MH_REG_IRQ_ENABLE, IrqAll);
+      expect_config_at(1, enable, wideband);
+
+      // The testbench sends no beats of its own
+      env.traffic.send_enable = 0;
+      start_run();
+      mark_deliveries();
+      burst(env.now + 40, 0, count - 1, 1'b0);
+      expect_taken(env.now + 40 + count - 1, "first burst");
+
+      // Frame 1: every entry back to back, in reverse order
+      wait_frames(1);
+      burst(middle(), 0, count - 1, 1'b1);
+      expect_taken(middle() + count - 1, "reverse burst");
+      check_quiet("frame 1");
+
+      // Frames 2 and 3: one unbroken burst from T0-half to T0+half-1 of strobe 3
+      wait_frames(1);
+      swap_t0 = env.next_t0();
+      burst(middle(), 0, half - 1, 1'b0);
+      burst(swap_t0 - (count - half), half, count - 1, 1'b0);
+      burst(swap_t0, 0, half - 1, 1'b0);
+      check_quiet("frame 2");
+      check_deliveries("frame 2");
+      expect_taken(swap_t0 - 1, "burst up to the strobe");
+      wait_frames(1);
+      check(env.frame.t0 == swap_t0, $sformatf("strobe at cycle %0d not accepted", swap_t0));
+      expect_taken(swap_t0 + half - 1, "burst from the strobe");
+      burst(middle(), half, count - 1, 1'b0);
+      check_quiet("frame 3");
+      check_deliveries("frame 3");
+      expect_reg(`MH_REG_UNDERRUN_FLAGS, 0, "UNDERRUN_FLAGS after the burst across the strobe");
+      expect_overruns("burst across the strobe", 0, 0);
+
+      // Frame 4: a burst, the same entry three more times on both streams, then illegal beats
+      wait_frames(1);
+      t0 = middle();
+      burst(t0, 0, count - 1, 1'b0);
+      for (int i = 0; i < Repeats; i++) begin
+        last_rin = sample();
+        last_sin = sample();
+        env.add_beat(Rin, t0 + count + i, Twice, 0, last_rin);
+        env.add_beat(Sin, t0 + count + i, Twice, 0, last_sin);
+      end
+      for (int i = 0; i < IllegalCycles; i++) begin
+        env.add_beat(Rin, t0 + count + Repeats + i, env.num_channels + i, i % 2, 16'h0BAD);
+        env.add_beat(Sin, t0 + count + Repeats + i, 31 - i, 0, 16'h0BAD);
+      end
+      expect_taken(t0 + count + Repeats + IllegalCycles - 1, "repeats and illegal beats");
+      check_quiet("frame 4");
+      expect_overruns("three repeats on both streams", Twice, 2 * Repeats);
+      expect_reg(`MH_REG_OVERRUN_FLAGS, 32'h1 << Twice, "OVERRUN_FLAGS");
+      expect_reg(`MH_REG_PROTOCOL_COUNT, 2 * IllegalCycles, "PROTOCOL_COUNT after illegal beats");
+
+      // Frame 5: a burst across the T0 of a strobe that comes during the slots
+      wait_frames(1);
+      ignored = env.frame.t0 + env.slot_first + 2 * env.slot_pitch;
+      env.extra_strobe(ignored - 1);
+      burst(ignored - half, 0, count - 1, 1'b0);
+      expect_taken(ignored - half + count - 1, "burst across an ignored strobe");
+      check(env.frame.t0 == ignored - env.slot_first - 2 * env.slot_pitch,
+            "the model took the strobe during the slots");
+      check_quiet("frame 5");
+      expect_reg(`MH_REG_STROBE_ERR_COUNT, 1, "STROBE_ERR_COUNT");
+
+      // Frame 6 sends the samples of frame 4, the last repeat among them
+      wait_frames(1);
+      burst(middle(), 0, count - 1, 1'b0);
+      check_quiet("frame 6");
+      check(beats.data[Rout][2*Twice] == last_rin &&
+            16'(beats.entry_seen[Sout][2*Twice].d) == last_sin, $sformatf(
+            "channel %0d left with Rin %h and Sin %h, expected the last repeat %h and %h",
+            Twice,
+            beats.data[Rout][2*Twice],
+            16'(beats.entry_seen[Sout][2*Twice].d),
+            last_rin,
+            last_sin
+            ));
+
+      // Frames 7 to 9: plain bursts, and every sample delivered
+      for (int f = 7; f <= frames; f++) begin
+        wait_frames(1);
+        if (f < frames) burst(middle(), 0, count - 1, rng.chance(500));
+        check_quiet($sformatf("frame %0d", f));
+      end
+      expect_reg(`MH_REG_UNDERRUN_FLAGS, 0, "UNDERRUN_FLAGS at the end");
+      expect_overruns("end", Twice, 2 * Repeats);
+      check(env.frame.beats_delivered[Sout] == (frames - 1) * count &&
+            env.frame.beats_delivered[Rout] == (frames - 1) * count, $sformatf(
+            "%0d Sout and %0d Rout beats delivered, expected %0d each",
+            env.frame.beats_delivered[Sout],
+            env.frame.beats_delivered[Rout],
+            (frames - 1) * count
+            ));
+    endtask
+  endclass
+
   function automatic mh_tb_test mh_tb_create_test(string name);
     case (name)
       "basic": begin
@@ -4277,6 +4854,21 @@ package mh_tb_tests_pkg;
       end
       "clear_against_diverge": begin
         mh_tb_test_clear_against_diverge test;
+        test = new();
+        return test;
+      end
+      "reset_after_faults": begin
+        mh_tb_test_reset_after_faults test;
+        test = new();
+        return test;
+      end
+      "stall_slot_edges": begin
+        mh_tb_test_stall_slot_edges test;
+        test = new();
+        return test;
+      end
+      "input_burst": begin
+        mh_tb_test_input_burst test;
         test = new();
         return test;
       end
