@@ -4184,7 +4184,7 @@ package mh_tb_tests_pkg;
     localparam int Twice = 1;
     localparam int Unused = 6;
     localparam int First = 3;
-    localparam int ResetCycles = 6;
+    localparam int ResetCycles = 1;
     bit [31:0] enable;
     bit [31:0] wideband;
     mh_tb_last_beat_observer beats;
@@ -4300,8 +4300,9 @@ package mh_tb_tests_pkg;
       check(env.irq_prev, "irq low before the reset");
     endtask
 
-    // Reset in a slot whose beat drops, with an overrun and an illegal beat in its last cycle
-    // before and a strobe pulse in its last cycle, all of which the reset must swallow
+    // Reset for one cycle in a slot whose beat drops, with an overrun and an illegal beat in the
+    // cycle before and a strobe pulse in the reset cycle. The counts of all three events would
+    // change at the end of the reset cycle, so the reset must win over each of them.
     task reset_with_events_in_flight();
       longint start;
       longint released;
@@ -4321,7 +4322,7 @@ package mh_tb_tests_pkg;
             "Sout beat of entry 4 not held into the reset");
       check(env.accept_cycle[Rin] == start - 1 && env.accept_cycle[Sin] == start - 1,
             "the beats of the cycle before the reset were not taken then");
-      note($sformatf("reset at T0+%0d (cycle %0d) for %0d cycles, strobe pulse in cycle %0d",
+      note($sformatf("reset at T0+%0d (cycle %0d) for %0d cycle, strobe pulse in cycle %0d",
                      start - env.frame.t0, start, ResetCycles, released - 1));
       wait_until(released + 1);
       check(!env.frame.any_accepted, "the model took the strobe pulse of the last reset cycle");
