@@ -4302,20 +4302,27 @@ package mh_tb_tests_pkg;
 
     // Reset for one cycle in a slot whose beat drops, with an overrun and an illegal beat in the
     // cycle before and a strobe pulse in the reset cycle. The counts of all three events would
-    // change at the end of the reset cycle, so the reset must win over each of them.
+    // change at the end of the reset cycle, so the reset must win over each of them. In the reset
+    // cycle itself both sinks are ready with a Sout beat held, a beat waits on each input and a
+    // read is in its access phase, and none of them may complete before the next cycle.
     task reset_with_events_in_flight();
       longint start;
       longint released;
+      mh_tb_apb_op held_read;
 
       wait_frames(1);
       start = slot(6);
       released = start + ResetCycles;
       clear_window(start - 40, released + 2);
-      env.sink[Sout].add_stall(slot(4), released + 4);
+      env.sink[Sout].add_stall(slot(4), start);
       env.add_beat(Rin, start - 30, Twice, 0, 16'h1111);
       env.add_beat(Rin, start - 1, Twice, 0, 16'h2222);
       env.add_beat(Sin, start - 1, env.num_channels + 1, 0, 16'h0BAD);
+      env.add_beat(Rin, start, Short, 0, 16'h3333);
+      env.add_beat(Sin, start, Short, 0, 16'h4444);
       env.extra_strobe(released - 1);
+      wait_apb_idle();
+      held_read = env.queue_apb(1'b0, `MH_REG_PROTOCOL_COUNT, 0, start);
       env.apply_reset(start, ResetCycles);
       wait_until(start);
       check(env.frame.out_valid[Sout] && env.frame.out_entry[Sout].user == 6'd4,
@@ -4325,6 +4332,18 @@ package mh_tb_tests_pkg;
       note($sformatf("reset at T0+%0d (cycle %0d) for %0d cycle, strobe pulse in cycle %0d",
                      start - env.frame.t0, start, ResetCycles, released - 1));
       wait_until(released + 1);
+      check(env.accept_cycle[Rin] == released && env.accept_cycle[Sin] == released, $sformatf(
+            "beats offered in the reset cycle taken in cycles %0d and %0d, expected %0d",
+            env.accept_cycle[Rin],
+            env.accept_cycle[Sin],
+            released
+            ));
+      check(held_read.done && held_read.done_cycle == released && held_read.rdata == 0, $sformatf(
+            "PROTOCOL_COUNT read in the reset cycle completed in cycle %0d with %s, expected %0d with 0",
+            held_read.done_cycle,
+            mh_tb_hex(held_read.rdata),
+            released
+            ));
       check(!env.frame.any_accepted, "the model took the strobe pulse of the last reset cycle");
       expect_cleared("after the reset");
     endtask
