@@ -188,6 +188,44 @@ Tests
        ``STROBE_ERR_COUNT`` read zero after it, so the strobe of that T0 leaves
        no trace. Every beat and read of the three frames after each reset is
        held to the model
+   * - ``reset_after_faults``
+     - mid
+     - Every port event before a reset: missing, duplicate, illegal and
+       unexpected beats, an ignored strobe, and drops and late handshakes on
+       both streams, each counter and flag read non-zero. Then a one-cycle
+       reset in the cycle after a slot examination that drops a sample,
+       with an overrun and an illegal beat in the cycle before it, so that
+       all three counts would change at the end of the reset cycle. In that
+       cycle a Sout beat is held with both sinks ready, a beat waits on each
+       input, a read of ``PROTOCOL_COUNT`` is in its access phase and
+       ``frame_strobe`` is high. The beats and the read complete in the first
+       cycle after reset, the read returns zero, no T0 follows the pulse, and
+       every counter, flag, ``IRQ_STATUS`` bit, ``CH_STATE``, ``CH_POWER`` and
+       ``CH_L1`` reads zero, the events in flight included. A second reset is
+       followed in its first cycle by a strobe pulse, a beat on each input
+       and a ``CH_ENABLE`` write. The strobe is accepted with that write, and
+       the two beats leave as the channel's Rout and as the Sin of its Sout
+       two strobes later, with no underrun
+   * - ``stall_slot_edges``
+     - mid
+     - A stalled beat taken in the cycle before the next slot, so that the
+       next beat loads there and ``tvalid`` stays high, and a stall one cycle
+       longer, which drops the next sample. Both streams stalled over one
+       slot, which counts two drops for its channel and sets its
+       ``DROP_FLAGS`` bit and ``IRQ_STATUS.DROP``, a stall in the cycle before
+       a slot with the output register empty, which changes nothing, and one
+       in the slot cycle, which is late only. The handshake cycle of each
+       beat and the late and per-channel drop counts of every case are exact
+   * - ``input_burst``
+     - mid
+     - Beats on both inputs in every cycle of a burst: every expected entry
+       back to back, in order and reversed, one unbroken burst from six cycles
+       before T0 to five after it, which splits between the capture halves
+       with no overrun or underrun, and one across T0 of an ignored strobe. An
+       entry repeated on both streams in three consecutive cycles counts six
+       overruns and its last repeat leaves, and illegal beats on both streams
+       in four consecutive cycles count eight protocol errors. Every beat is
+       taken in the cycle in which it is offered, and every sample leaves
    * - ``strobe_edge_beats``
      - mid
      - Beats of one entry in T0-1 and in T0 of an accepted strobe, which go to
