@@ -4242,14 +4242,16 @@ package mh_tb_tests_pkg;
 
     // Every counter, flag and channel word that an event can set reads zero
     task expect_cleared(string label);
-      bit [11:0] counters[$];
-      counters = '{`MH_REG_IRQ_STATUS, `MH_REG_IRQ_ENABLE, `MH_REG_FRAME_COUNT,
-                   `MH_REG_STROBE_ERR_COUNT, `MH_REG_PROTOCOL_COUNT, `MH_REG_LATE_SOUT_COUNT,
-                   `MH_REG_LATE_ROUT_COUNT, `MH_REG_EPC_COUNT, `MH_REG_DIVERGE_COUNT,
-                   `MH_REG_UNDERRUN_FLAGS, `MH_REG_OVERRUN_FLAGS, `MH_REG_DROP_FLAGS,
-                   `MH_REG_CH_CLEAR, `MH_REG_CH_ENABLE, `MH_REG_CH_WIDEBAND};
-      foreach (counters[i]) begin
-        expect_reg(counters[i], 0, $sformatf("%s: %s", label, mh_tb_hex(32'(counters[i]))));
+      bit [11:0] words[$];
+      env.regs.status_words(words);
+      words.push_back(`MH_REG_CH_ENABLE);
+      words.push_back(`MH_REG_CH_WIDEBAND);
+      foreach (words[i]) begin
+        if (words[i] == `MH_REG_ID || words[i] == `MH_REG_CONFIG || words[i] == `MH_REG_STATUS ||
+            words[i] == `MH_REG_FRAME_LOAD) begin
+          continue;
+        end
+        expect_reg(words[i], 0, $sformatf("%s: %s", label, mh_tb_hex(32'(words[i]))));
       end
       expect_field(`MH_REG_STATUS, 32'h1, 0, {label, ": STATUS.PENDING"});
       for (int c = 0; c < env.num_channels; c++) begin
@@ -4329,8 +4331,13 @@ package mh_tb_tests_pkg;
             "Sout beat of entry 4 not held into the reset");
       check(env.accept_cycle[Rin] == start - 1 && env.accept_cycle[Sin] == start - 1,
             "the beats of the cycle before the reset were not taken then");
-      note($sformatf("reset at T0+%0d (cycle %0d) for %0d cycle, strobe pulse in cycle %0d",
-                     start - env.frame.t0, start, ResetCycles, released - 1));
+      note($sformatf(
+           "reset at T0+%0d (cycle %0d) for %0d cycle, strobe pulse in cycle %0d",
+           start - env.frame.t0,
+           start,
+           ResetCycles,
+           released - 1
+           ));
       wait_until(released + 1);
       check(env.accept_cycle[Rin] == released && env.accept_cycle[Sin] == released, $sformatf(
             "beats offered in the reset cycle taken in cycles %0d and %0d, expected %0d",
@@ -4341,7 +4348,9 @@ package mh_tb_tests_pkg;
       check(held_read.done && held_read.done_cycle == released && held_read.rdata == 0, $sformatf(
             "PROTOCOL_COUNT read in the reset cycle completed in cycle %0d with %s, expected %0d with 0",
             held_read.done_cycle,
-            mh_tb_hex(held_read.rdata),
+            mh_tb_hex(
+                held_read.rdata
+            ),
             released
             ));
       check(!env.frame.any_accepted, "the model took the strobe pulse of the last reset cycle");
@@ -4373,8 +4382,9 @@ package mh_tb_tests_pkg;
       env.add_beat(Sin, released, First, 0, sin_data);
       enable_write = env.queue_apb(1'b1, `MH_REG_CH_ENABLE, 32'h1 << First, released);
       env.apply_reset(start, released - start);
-      note($sformatf("reset in cycles %0d to %0d, every port used in cycle %0d", start,
-                     released - 1, released));
+      note($sformatf(
+           "reset in cycles %0d to %0d, every port used in cycle %0d", start, released - 1, released
+           ));
 
       wait_until(released + 2);
       check(env.accept_cycle[Rin] == released && env.accept_cycle[Sin] == released, $sformatf(
@@ -4383,41 +4393,44 @@ package mh_tb_tests_pkg;
             env.accept_cycle[Sin],
             released
             ));
-      check(enable_write.done && enable_write.done_cycle == released, $sformatf(
-            "CH_ENABLE write completed in cycle %0d, expected %0d",
-            enable_write.done_cycle,
-            released
-            ));
+      check(
+          enable_write.done && enable_write.done_cycle == released, $sformatf(
+          "CH_ENABLE write completed in cycle %0d, expected %0d", enable_write.done_cycle, released
+          ));
       check(env.frame.any_accepted && env.frame.t0 == released + 1,
             "the model did not take the strobe of the first cycle after reset");
       expect_reg(`MH_REG_FRAME_COUNT, 1, "FRAME_COUNT after the strobe of the first cycle");
       expect_field(`MH_REG_STATUS, 32'h1, 0, "STATUS.PENDING after that strobe");
 
       // Carry on with channel First alone
-      env.traffic.send_enable = 32'h1 << First;
+      env.traffic.send_enable   = 32'h1 << First;
       env.traffic.send_wideband = 0;
       env.start_strobes(released + env.period);
       env.start_traffic();
       check_quiet("frame 1 after the reset");
       wait_frames(1);
       check_quiet("frame 2 after the reset");
-      check(beats.cycle_seen[Rout][2*First] > released + env.period &&
-            beats.data[Rout][2*First] == rin_data, $sformatf(
-            "Rout of channel %0d carried %h in cycle %0d, expected the Rin beat %h of cycle %0d",
-            First,
-            beats.data[Rout][2*First],
-            beats.cycle_seen[Rout][2*First],
-            rin_data,
-            released
-            ));
-      check(beats.cycle_seen[Sout][2*First] > released + env.period &&
-            16'(beats.entry_seen[Sout][2*First].d) == sin_data, $sformatf(
-            "Sout of channel %0d came from Sin %h, expected the Sin beat %h of cycle %0d",
-            First,
-            16'(beats.entry_seen[Sout][2*First].d),
-            sin_data,
-            released
-            ));
+      check(
+          beats.cycle_seen[Rout][2*First] > released + env.period &&
+            beats.data[Rout][2*First] == rin_data,
+          $sformatf(
+          "Rout of channel %0d carried %h in cycle %0d, expected the Rin beat %h of cycle %0d",
+          First,
+          beats.data[Rout][2*First],
+          beats.cycle_seen[Rout][2*First],
+          rin_data,
+          released
+          ));
+      check(
+          beats.cycle_seen[Sout][2*First] > released + env.period &&
+            16'(beats.entry_seen[Sout][2*First].d) == sin_data,
+          $sformatf(
+          "Sout of channel %0d came from Sin %h, expected the Sin beat %h of cycle %0d",
+          First,
+          16'(beats.entry_seen[Sout][2*First].d),
+          sin_data,
+          released
+          ));
       expect_reg(`MH_REG_CH_ENABLE, 32'h1 << First, "CH_ENABLE written in the first cycle");
       expect_reg(channel_reg(First, `MH_REG_CH_UNDERRUN_COUNT), 0, "CH_UNDERRUN_COUNT");
       expect_reg(`MH_REG_PROTOCOL_COUNT, 0, "PROTOCOL_COUNT");
@@ -4490,13 +4503,15 @@ package mh_tb_tests_pkg;
     task expect_counts(string label, int late_sout, int late_rout, int channel, int drops);
       bit [31:0] value;
       read(`MH_REG_LATE_SOUT_COUNT, value);
-      check(value - late_base[Sout] == late_sout, $sformatf(
-            "%s: LATE_SOUT_COUNT rose by %0d, expected %0d", label, value - late_base[Sout],
-            late_sout));
+      check(
+          value - late_base[Sout] == late_sout, $sformatf(
+          "%s: LATE_SOUT_COUNT rose by %0d, expected %0d", label, value - late_base[Sout], late_sout
+          ));
       read(`MH_REG_LATE_ROUT_COUNT, value);
-      check(value - late_base[Rout] == late_rout, $sformatf(
-            "%s: LATE_ROUT_COUNT rose by %0d, expected %0d", label, value - late_base[Rout],
-            late_rout));
+      check(
+          value - late_base[Rout] == late_rout, $sformatf(
+          "%s: LATE_ROUT_COUNT rose by %0d, expected %0d", label, value - late_base[Rout], late_rout
+          ));
       for (int c = 0; c < env.num_channels; c++) begin
         read(channel_reg(c, `MH_REG_CH_DROP_COUNT), value);
         check(value - drop_base[c] == ((c == channel) ? drops : 0), $sformatf(
@@ -4618,7 +4633,7 @@ package mh_tb_tests_pkg;
       set_watchdog(frames);
     endfunction
 
-    function bit [15:0] sample();
+    function bit [15:0] draw();
       return 16'(rng.range(-10000, 10000));
     endfunction
 
@@ -4627,8 +4642,8 @@ package mh_tb_tests_pkg;
       int index;
       for (int i = 0; i <= last - first; i++) begin
         index = reverse ? last - i : first + i;
-        env.add_beat(Rin, cycle + i, entries[index][5:1], entries[index][0], sample());
-        env.add_beat(Sin, cycle + i, entries[index][5:1], entries[index][0], sample());
+        env.add_beat(Rin, cycle + i, entries[index][5:1], entries[index][0], draw());
+        env.add_beat(Sin, cycle + i, entries[index][5:1], entries[index][0], draw());
       end
     endfunction
 
@@ -4638,8 +4653,8 @@ package mh_tb_tests_pkg;
 
     task expect_overruns(string label, int channel, int count);
       for (int c = 0; c < env.num_channels; c++) begin
-        expect_reg(channel_reg(c, `MH_REG_CH_OVERRUN_COUNT), (c == channel) ? count : 0,
-                   $sformatf("%s: CH_OVERRUN_COUNT of channel %0d", label, c));
+        expect_reg(channel_reg(c, `MH_REG_CH_OVERRUN_COUNT), (c == channel) ? count : 0, $sformatf(
+                   "%s: CH_OVERRUN_COUNT of channel %0d", label, c));
       end
     endtask
 
@@ -4676,7 +4691,7 @@ package mh_tb_tests_pkg;
         if (wideband[c]) entries.push_back({5'(c), 1'b1});
       end
       count = entries.size();
-      half = count / 2;
+      half  = count / 2;
       set_channels(enable, wideband, 0, 0);
       write(`MH_REG_IRQ_ENABLE, IrqAll);
       expect_config_at(1, enable, wideband);
@@ -4717,8 +4732,8 @@ package mh_tb_tests_pkg;
       t0 = middle();
       burst(t0, 0, count - 1, 1'b0);
       for (int i = 0; i < Repeats; i++) begin
-        last_rin = sample();
-        last_sin = sample();
+        last_rin = draw();
+        last_sin = draw();
         env.add_beat(Rin, t0 + count + i, Twice, 0, last_rin);
         env.add_beat(Sin, t0 + count + i, Twice, 0, last_sin);
       end
@@ -4747,15 +4762,17 @@ package mh_tb_tests_pkg;
       wait_frames(1);
       burst(middle(), 0, count - 1, 1'b0);
       check_quiet("frame 6");
-      check(beats.data[Rout][2*Twice] == last_rin &&
-            16'(beats.entry_seen[Sout][2*Twice].d) == last_sin, $sformatf(
-            "channel %0d left with Rin %h and Sin %h, expected the last repeat %h and %h",
-            Twice,
-            beats.data[Rout][2*Twice],
-            16'(beats.entry_seen[Sout][2*Twice].d),
-            last_rin,
-            last_sin
-            ));
+      check(
+          beats.data[Rout][2*Twice] == last_rin &&
+            16'(beats.entry_seen[Sout][2*Twice].d) == last_sin,
+          $sformatf(
+          "channel %0d left with Rin %h and Sin %h, expected the last repeat %h and %h",
+          Twice,
+          beats.data[Rout][2*Twice],
+          16'(beats.entry_seen[Sout][2*Twice].d),
+          last_rin,
+          last_sin
+          ));
 
       // Frames 7 to 9: plain bursts, and every sample delivered
       for (int f = 7; f <= frames; f++) begin
@@ -4765,13 +4782,15 @@ package mh_tb_tests_pkg;
       end
       expect_reg(`MH_REG_UNDERRUN_FLAGS, 0, "UNDERRUN_FLAGS at the end");
       expect_overruns("end", Twice, 2 * Repeats);
-      check(env.frame.beats_delivered[Sout] == (frames - 1) * count &&
-            env.frame.beats_delivered[Rout] == (frames - 1) * count, $sformatf(
-            "%0d Sout and %0d Rout beats delivered, expected %0d each",
-            env.frame.beats_delivered[Sout],
-            env.frame.beats_delivered[Rout],
-            (frames - 1) * count
-            ));
+      check(
+          env.frame.beats_delivered[Sout] == (frames - 1) * count &&
+            env.frame.beats_delivered[Rout] == (frames - 1) * count,
+          $sformatf(
+          "%0d Sout and %0d Rout beats delivered, expected %0d each",
+          env.frame.beats_delivered[Sout],
+          env.frame.beats_delivered[Rout],
+          (frames - 1) * count
+          ));
     endtask
   endclass
 
