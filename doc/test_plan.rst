@@ -480,6 +480,22 @@ Tests
        record after it ends within 254 cycles of its closing record, and within
        1,000 under random reciprocal stalls. It also writes every refit with
        the averages ``S`` and ``B`` before and after it for ``cng_check``.
+       The port timing table of the specification is checked in every cycle.
+       Sout comes exactly ``max(43, f + 27, t_d + 10, t_t + 10)`` cycles after
+       ``rec_taken``. ``nlp_idle`` is low from the cycle after ``rec_taken``
+       until 12 cycles after Sout and in the 4 cycles after a strobe that
+       stores a held fit, and high in every other cycle. ``nlp_busy`` is high
+       until 11 cycles after Sout and, for a sixth-order refit, until cycle
+       248 plus one for every cycle in which a reciprocal request waited, and
+       low otherwise unless a shorter refit may still run. Each of the three
+       results comes in the cycle of ``rec_taken`` in about one record in
+       seven, and ``dtd_freeze`` and ``tone_nlp_off`` carry random bits except
+       for the record's own bit in the cycle of its pulse. The run fails
+       unless it has gate decisions with ERL + ERLE exactly at THRESHOLD and
+       one below it, and beyond the 16-bit range, on records that would
+       otherwise gate, and a restart at the strobe that stores the channel's
+       held fit. The bench fails when ``+TEST`` is missing or names another
+       test.
    * - ``refit``
      - unitrefit
      - Every refit of ``mh_nlp_refit`` against the bench's own reading of the
@@ -577,6 +593,14 @@ Tests
      - The first accepted refit of a narrowband and a wideband channel comes
        from the block closed in a frame of the channel's phase, is used from
        the next frame, and ``CH_STATE.CNG_FIT`` reads one from the frame after
+   * - ``cng_refit_phase``
+     - mid
+     - A strobe is added inside the busy engine in each of frames 0 to 2, and
+       all three must be ignored. A narrowband channel 3 and a wideband
+       channel 6 on their background alone, with MIN_QUALIFY at 16, must then
+       take their first fit from the block closed in accepted frame 80 + c,
+       and ``CH_STATE.CNG_FIT`` must first read one in accepted frame 82 + c,
+       so the blocks follow the accepted strobes only
    * - ``cng_tone_background``
      - mid
      - A pure tone with a low floor as background, which gives an

@@ -1047,6 +1047,108 @@ package mh_tb_nlp_tests_pkg;
     endtask
   endclass
 
+  // The 10 ms blocks follow the accepted strobes only, with ignored strobes before the first fit
+  class mh_tb_test_cng_refit_phase extends mh_tb_nlp_test;
+    localparam int Ignored = 3;
+    localparam int FitLimit = 120;
+    localparam int Narrow = 3;
+    localparam int Wide = 6;
+
+    // MIN_QUALIFY of 16, so that the second block of each channel fits
+    localparam bit [31:0] BackgroundShort = 32'h0010_0008;
+
+    function new();
+      super.new("cng_refit_phase");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      frames = FitLimit;
+      set_watchdog(frames + 8);
+    endfunction
+
+    function longint frame_now();
+      return env.frame.frames_since_reset - 1;
+    endfunction
+
+    virtual task run();
+      int channel[2];
+      longint read_frame[2];
+      longint fit_frame[2];
+      longint close_frame[2];
+      longint ignored;
+      bit [31:0] state;
+      mh_ref_nlp nlp;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+
+      // A narrowband and a wideband channel on their background alone, numbered apart from
+      // the frames in which the strobes are ignored
+      channel = '{Narrow, Wide};
+      use_nlp_plant(Narrow, FarSilence, 10.0, 1.0, 1'b0, 45.0, NoiseColoured);
+      use_nlp_plant(Wide, FarSilence, 10.0, 1.0, 1'b1, 45.0, NoiseWhite);
+      for (int k = 0; k < 2; k++) begin
+        read_frame[k] = -1;
+        fit_frame[k] = -1;
+        close_frame[k] = -1;
+      end
+      observe();
+      set_channels((32'h1 << Narrow) | (32'h1 << Wide), 32'h1 << Wide, 0, 0);
+      write_check(`MH_REG_CH_NLP_ENABLE, (32'h1 << Narrow) | (32'h1 << Wide));
+      write_check(`MH_REG_NLP_BACKGROUND, BackgroundShort);
+      start_run();
+
+      // Add a strobe inside the busy engine of each of the first frames
+      ignored = env.frame.strobes_ignored;
+      for (int k = 0; k < Ignored; k++) begin
+        wait_frames(1);
+        env.extra_strobe(env.frame.t0 + 10);
+      end
+      wait_frames(1);
+      note($sformatf("%0d strobes ignored in frames 0 to %0d", env.frame.strobes_ignored - ignored,
+                     Ignored - 1));
+      check(env.frame.strobes_ignored - ignored == Ignored, $sformatf(
+            "%0d of the %0d added strobes were ignored", env.frame.strobes_ignored - ignored,
+            Ignored));
+      expect_reg(`MH_REG_STROBE_ERR_COUNT, Ignored, "STROBE_ERR_COUNT after the added strobes");
+
+      // Read CH_STATE in every frame until both channels read CNG_FIT
+      for (int f = 0; f < FitLimit && (read_frame[0] < 0 || read_frame[1] < 0); f++) begin
+        wait_frames(1);
+        wait_cycles(env.period / 2);
+        for (int k = 0; k < 2; k++) begin
+          nlp = model_of(channel[k]);
+          if (fit_frame[k] < 0 && nlp.fit) begin
+            fit_frame[k] = frame_now();
+            close_frame[k] = nlp.pending_fit.frame;
+          end
+          read(channel_reg(channel[k], `MH_REG_CH_STATE), state);
+          if (read_frame[k] < 0 && state[`MH_STATE_CNG_FIT]) read_frame[k] = frame_now();
+        end
+      end
+
+      // The first block is too short, so the second one fits, 80 accepted frames later
+      for (int k = 0; k < 2; k++) begin
+        note($sformatf(
+             "channel %0d: block closed in frame %0d, fit first used in frame %0d, CNG_FIT first read in frame %0d",
+             channel[k], close_frame[k], fit_frame[k], read_frame[k]));
+        check(close_frame[k] == PhaseFrames + channel[k], $sformatf(
+              "channel %0d: the first fit came from the block closed in frame %0d, expected %0d",
+              channel[k], close_frame[k], PhaseFrames + channel[k]));
+        check(fit_frame[k] == close_frame[k] + 1, $sformatf(
+              "channel %0d: fit first used in frame %0d, block closed in frame %0d", channel[k],
+              fit_frame[k], close_frame[k]));
+        check(read_frame[k] == PhaseFrames + channel[k] + 2, $sformatf(
+              "channel %0d: CNG_FIT first read in accepted frame %0d, expected %0d", channel[k],
+              read_frame[k], PhaseFrames + channel[k] + 2));
+        nlp = model_of(channel[k]);
+        note($sformatf("channel %0d refits: skipped %0d, accepted %0d, installed %0d", channel[k],
+                       nlp.refits[FitSkipped], nlp.refits[FitAccepted], nlp.installs));
+      end
+    endtask
+  endclass
+
   function automatic mh_tb_test mh_tb_create_nlp_test(string name);
     case (name)
       "cng_level": begin
@@ -1076,6 +1178,11 @@ package mh_tb_nlp_tests_pkg;
       end
       "cng_restart": begin
         mh_tb_test_cng_restart test;
+        test = new();
+        return test;
+      end
+      "cng_refit_phase": begin
+        mh_tb_test_cng_refit_phase test;
         test = new();
         return test;
       end

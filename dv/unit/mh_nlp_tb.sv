@@ -20,6 +20,16 @@ module mh_nlp_tb #(
   localparam longint ResultBudget = 120;
   localparam integer RecipLatency = 12;
 
+  // Port timing of a record and a refit, in cycles from rec_taken
+  localparam longint SoutFirst = 43;
+  localparam longint FarToSout = 27;
+  localparam longint ResultToSout = 10;
+  localparam longint BusyAfterSout = 11;
+  localparam longint IdleAfterSout = 12;
+  localparam longint RefitRequest = 10;
+  localparam longint RefitSixOrders = 238;
+  localparam longint StoreCycles = 4;
+
   // Talk states of a channel
   localparam integer TalkQuiet = 0;
   localparam integer TalkFar = 1;
@@ -51,14 +61,14 @@ module mh_nlp_tb #(
   reg  [15:0] rec_e;
   reg         rec_missing;
   reg         rec_disable;
-  reg         norm_far_valid;
-  reg         norm_far_active;
-  reg         dtd_stat_valid;
-  reg  [ 4:0] dtd_stat_channel;
-  reg  [31:0] dtd_stat_erle;
-  reg  [31:0] dtd_freeze;
-  reg         tone_done;
-  reg  [31:0] tone_nlp_off;
+  wire        norm_far_valid;
+  wire        norm_far_active;
+  wire        dtd_stat_valid;
+  wire [ 4:0] dtd_stat_channel;
+  wire [31:0] dtd_stat_erle;
+  wire [31:0] dtd_freeze;
+  wire        tone_done;
+  wire [31:0] tone_nlp_off;
   reg  [31:0] cfg_nlp_enable;
   reg  [31:0] cfg_nlp_gate;
   reg  [31:0] cfg_nlp_ramp;
@@ -147,6 +157,7 @@ module mh_nlp_tb #(
 
   int unsigned plan_state;
   int unsigned agent_state;
+  int unsigned take_state;
 
   function automatic int unsigned xorshift(inout int unsigned state);
     state ^= state << 13;
@@ -206,6 +217,38 @@ module mh_nlp_tb #(
   // Record in flight
   bit in_flight;
   plan_t flight;
+
+  // Results of the other tail units. Each comes as a registered pulse, or in the cycle of
+  // rec_taken when its at_take bit is set. dtd_freeze and tone_nlp_off carry random bits except
+  // for the record's own bit in the cycle of its pulse, because the processor may read them in
+  // that cycle only.
+  reg         far_valid_reg;
+  reg         far_active_reg;
+  reg         dtd_valid_reg;
+  reg  [ 4:0] dtd_channel_reg;
+  reg  [31:0] dtd_erle_reg;
+  reg  [31:0] freeze_reg;
+  reg         tone_valid_reg;
+  reg  [31:0] nlp_off_reg;
+  bit         at_take_far;
+  bit         at_take_dtd;
+  bit         at_take_tone;
+  wire        far_at_take = rec_taken && at_take_far;
+  wire        dtd_at_take = rec_taken && at_take_dtd;
+  wire        tone_at_take = rec_taken && at_take_tone;
+  wire [31:0] own_bit = 32'h1 << flight.channel;
+
+  assign norm_far_valid = far_valid_reg || far_at_take;
+  assign norm_far_active = far_at_take ? flight.in.far : far_active_reg;
+  assign dtd_stat_valid = dtd_valid_reg || dtd_at_take;
+  assign dtd_stat_channel = dtd_at_take ? 5'(flight.channel) : dtd_channel_reg;
+  assign dtd_stat_erle = dtd_at_take ? {16'(flight.in.erl), 16'(flight.in.erle)} : dtd_erle_reg;
+  assign dtd_freeze = dtd_at_take ? ((freeze_reg & ~own_bit) | (flight.in.dt ? own_bit : 32'h0))
+      : freeze_reg;
+  assign tone_done = tone_valid_reg || tone_at_take;
+  assign tone_nlp_off = tone_at_take ? ((nlp_off_reg & ~own_bit) | (flight.in.off ? own_bit : 32'h0))
+      : nlp_off_reg;
+
   longint taken_cycle;
   longint far_due;
   longint dtd_due;
@@ -215,6 +258,30 @@ module mh_nlp_tb #(
   bit tone_sent;
   expect_t expected[$];
   bit idle_checked;
+
+  // Port timing: the first result pulses of the open record, its Sout, the refit that it
+  // started and a fit store after a strobe
+  bit timing_open;
+  longint far_cycle;
+  longint dtd_cycle;
+  longint tone_cycle;
+  longint sout_cycle;
+  bit timed_refit;
+  bit refit_exact;
+  longint refit_from;
+  longint refit_end;
+  longint store_first;
+  longint timing_checked = 0;
+  longint exact_refits = 0;
+  longint stores_checked = 0;
+  longint restarts_in_store = 0;
+  longint qualify_at_min = 0;
+  longint qualify_below_min = 0;
+  longint zero_step_moves[3];
+  longint results_at_take[3];
+  longint at_threshold = 0;
+  longint below_threshold = 0;
+  longint sum_beyond_16_bits = 0;
 
   // Refit tracking
   longint close_cycle;
@@ -289,12 +356,94 @@ module mh_nlp_tb #(
     ready_low = 0;
     step_use.delete();
     closed_last = 1'b0;
+    timing_open = 1'b0;
+    timed_refit = 1'b0;
+    store_first = -1;
+  endfunction
+
+  // Sout comes at max(43, f + 27, t_d + 10, t_t + 10) after rec_taken
+  function automatic longint sout_offset();
+    longint offset;
+    offset = SoutFirst;
+    if (far_cycle - taken_cycle + FarToSout > offset) offset = far_cycle - taken_cycle + FarToSout;
+    if (dtd_cycle - taken_cycle + ResultToSout > offset)
+      offset = dtd_cycle - taken_cycle + ResultToSout;
+    if (tone_cycle - taken_cycle + ResultToSout > offset)
+      offset = tone_cycle - taken_cycle + ResultToSout;
+    return offset;
+  endfunction
+
+  // nlp_idle and nlp_busy in every cycle, against the record, its refit and a fit store
+  function automatic void check_port_timing();
+    bit record_busy;
+    bit refit_busy;
+    bit storing;
+
+    // Take the first pulse of each result from the cycle of rec_taken on
+    if (timing_open) begin
+      if (norm_far_valid && far_cycle < 0) far_cycle = cycle;
+      if (dtd_stat_valid && dtd_cycle < 0) dtd_cycle = cycle;
+      if (tone_done && tone_cycle < 0) tone_cycle = cycle;
+    end
+    if (sout_wr_valid && timing_open && sout_cycle < 0) begin
+      sout_cycle = cycle;
+      if (far_cycle < 0 || dtd_cycle < 0 || tone_cycle < 0) begin
+        fail("Sout written before all three results of the record");
+      end else if (cycle - taken_cycle != sout_offset()) begin
+        fail($sformatf("Sout %0d cycles after rec_taken, expected %0d (results at %0d, %0d, %0d)",
+                       cycle - taken_cycle, sout_offset(), far_cycle - taken_cycle,
+                       dtd_cycle - taken_cycle, tone_cycle - taken_cycle));
+      end
+      timing_checked++;
+    end
+
+    // A waiting reciprocal request of an exact refit moves its end by one cycle
+    if (timed_refit && refit_exact && lp_recip_req && !lp_recip_ready) refit_end++;
+
+    record_busy = timing_open && cycle > taken_cycle &&
+        (sout_cycle < 0 || cycle <= sout_cycle + BusyAfterSout);
+    refit_busy = timed_refit && refit_exact && cycle > refit_from && cycle <= refit_end;
+    storing = store_first >= 0 && cycle >= store_first && cycle < store_first + StoreCycles;
+
+    if ((record_busy || refit_busy) && !nlp_busy) begin
+      fail($sformatf("nlp_busy low %0d cycles after rec_taken (Sout at %0d, exact refit end %0d)",
+                     cycle - taken_cycle, sout_cycle < 0 ? -1 : sout_cycle - taken_cycle,
+                     (timed_refit && refit_exact) ? refit_end - taken_cycle : -1));
+    end
+    if (!record_busy && !refit_busy && nlp_busy && !(timed_refit && !refit_exact)) begin
+      fail($sformatf("nlp_busy high %0d cycles after rec_taken (Sout at %0d, exact refit end %0d)",
+                     cycle - taken_cycle, sout_cycle < 0 ? -1 : sout_cycle - taken_cycle,
+                     (timed_refit && refit_exact) ? refit_end - taken_cycle : -1));
+    end
+
+    // nlp_idle is low from the cycle after rec_taken to 12 cycles after Sout, and in the
+    // cycles of a fit store
+    if (timing_open && cycle > taken_cycle && (sout_cycle < 0 || cycle < sout_cycle + IdleAfterSout)) begin
+      if (nlp_idle) fail($sformatf("nlp_idle high %0d cycles after rec_taken", cycle - taken_cycle));
+    end else if (storing) begin
+      if (nlp_idle) fail($sformatf("nlp_idle high %0d cycles after a strobe that stores a fit",
+                                   cycle - store_first + 1));
+    end else if (!nlp_idle) begin
+      fail($sformatf("nlp_idle low with no record or fit store (%0d cycles after rec_taken)",
+                     cycle - taken_cycle));
+    end
+
+    // Close the windows that have ended
+    if (timing_open && sout_cycle >= 0 && cycle >= sout_cycle + IdleAfterSout) timing_open = 1'b0;
+    if (timed_refit && refit_exact && cycle > refit_end) timed_refit = 1'b0;
+    if (timed_refit && !refit_exact && !nlp_busy && !record_busy) timed_refit = 1'b0;
+    if (store_first >= 0 && cycle >= store_first + StoreCycles) store_first = -1;
   endfunction
 
   // Take the record, run the model and schedule the other units' results
   function automatic void take_record();
     expect_t item;
     int channel;
+    int sum;
+    int threshold;
+    bit was_fresh;
+    int v_before;
+    int w_before;
     channel = flight.channel;
     in_flight = 1'b1;
     taken_cycle = cycle;
@@ -306,13 +455,36 @@ module mh_nlp_tb #(
     if (agent_range(0, 9) == 0) dtd_due = tone_due;
     if (agent_range(0, 9) == 0) far_due = dtd_due;
     if (far_due > cycle + FarBudget) far_due = cycle + FarBudget;
-    far_sent = 1'b0;
-    dtd_sent = 1'b0;
-    tone_sent = 1'b0;
+    far_sent = at_take_far;
+    dtd_sent = at_take_dtd;
+    tone_sent = at_take_tone;
 
+    was_fresh = model[channel].fresh;
+    v_before = model[channel].v;
+    w_before = model[channel].w;
     model[channel].record(flight.in, active_cfg[channel], item.out);
+
+    // Weights that move with a zero step
+    if (!was_fresh) begin
+      if (active_cfg[channel].gate[31:16] == 0 && item.out.v != v_before) zero_step_moves[0]++;
+      if (active_cfg[channel].ramp[15:0] == 0 && item.out.w < w_before) zero_step_moves[1]++;
+      if (active_cfg[channel].ramp[31:16] == 0 && item.out.w > w_before) zero_step_moves[2]++;
+    end
     closed_last = item.out.closed;
+    timing_open = 1'b1;
+    far_cycle = -1;
+    dtd_cycle = -1;
+    tone_cycle = -1;
+    sout_cycle = -1;
+    if (at_take_far) results_at_take[0]++;
+    if (at_take_dtd) results_at_take[1]++;
+    if (at_take_tone) results_at_take[2]++;
     if (model[channel].refit_ran && item.out.closed) begin
+      timed_refit = 1'b1;
+      refit_exact = model[channel].last_refit.outcome == FitAccepted;
+      refit_from = cycle;
+      refit_end = cycle + RefitRequest + RefitSixOrders;
+      if (refit_exact) exact_refits++;
       count_refit(model[channel].last_refit);
       close_cycle = cycle;
       refit_watch = 1'b1;
@@ -334,6 +506,15 @@ module mh_nlp_tb #(
     if (item.out.w != 0 && item.out.w != Unity) records_ramping++;
     if (item.out.v != 0 && item.out.v != Unity) records_fading++;
     if (item.out.qualified) records_qualified++;
+
+    // Gate decisions at the threshold and with ERL + ERLE beyond 16 bits
+    if (item.out.on && item.out.fit && flight.in.far && !flight.in.dt) begin
+      sum = int'(flight.in.erl) + int'(flight.in.erle);
+      threshold = int'($signed(active_cfg[channel].gate[15:0]));
+      if (sum == threshold) at_threshold++;
+      if (sum == threshold - 1) below_threshold++;
+      if (sum > 32767 || sum < -32768) sum_beyond_16_bits++;
+    end
     if (item.out.w != Unity && item.out.fit && item.out.noise != 0) records_noise_heard++;
     if (flight.subframe && model[channel].closed_frame == model[channel].frame &&
         model[channel].refit_ran)
@@ -341,6 +522,10 @@ module mh_nlp_tb #(
   endfunction
 
   function automatic void count_refit(mh_ref_nlp_refit_t fit);
+    int least;
+    least = (fit.min_qualify > 1) ? fit.min_qualify : 1;
+    if (fit.count == least) qualify_at_min++;
+    if (fit.count == least - 1) qualify_below_min++;
     refit_outcomes[fit.outcome]++;
     if (fit.outcome == FitSkipped) return;
     if (fit.block[0] > 0 && fit.shaped_before) refit_folds++;
@@ -409,9 +594,9 @@ module mh_nlp_tb #(
     if (!rst_n) begin
       agent_reset();
       rec_offer <= 1'b0;
-      norm_far_valid <= 1'b0;
-      dtd_stat_valid <= 1'b0;
-      tone_done <= 1'b0;
+      far_valid_reg <= 1'b0;
+      dtd_valid_reg <= 1'b0;
+      tone_valid_reg <= 1'b0;
       lp_recip_valid <= 1'b0;
       lp_recip_ready <= 1'b0;
     end else begin
@@ -423,6 +608,7 @@ module mh_nlp_tb #(
       end
 
       // Outputs of the processor
+      check_port_timing();
       if (sout_wr_valid) check_sout();
       else if (nlp_stat_valid) fail("nlp_stat_valid without sout_wr_valid");
       if (in_flight && !idle_checked && cycle - taken_cycle >= RecordBudget) begin
@@ -453,28 +639,30 @@ module mh_nlp_tb #(
       end
 
       // Results of the record in flight, delivered for the next cycle
-      norm_far_valid <= 1'b0;
-      dtd_stat_valid <= 1'b0;
-      tone_done <= 1'b0;
-      norm_far_active <= 1'(xorshift(agent_state));
-      dtd_stat_channel <= 5'(xorshift(agent_state));
-      dtd_stat_erle <= xorshift(agent_state);
+      far_valid_reg <= 1'b0;
+      dtd_valid_reg <= 1'b0;
+      tone_valid_reg <= 1'b0;
+      far_active_reg <= 1'(xorshift(agent_state));
+      dtd_channel_reg <= 5'(xorshift(agent_state));
+      dtd_erle_reg <= xorshift(agent_state);
+      freeze_reg <= xorshift(agent_state);
+      nlp_off_reg <= xorshift(agent_state);
       if (in_flight) begin
         if (!far_sent && far_due == cycle + 1) begin
-          norm_far_valid <= 1'b1;
-          norm_far_active <= flight.in.far;
+          far_valid_reg <= 1'b1;
+          far_active_reg <= flight.in.far;
           far_sent = 1'b1;
         end
         if (!dtd_sent && dtd_due == cycle + 1) begin
-          dtd_stat_valid <= 1'b1;
-          dtd_stat_channel <= 5'(flight.channel);
-          dtd_stat_erle <= {16'(flight.in.erl), 16'(flight.in.erle)};
-          dtd_freeze[flight.channel] <= flight.in.dt;
+          dtd_valid_reg <= 1'b1;
+          dtd_channel_reg <= 5'(flight.channel);
+          dtd_erle_reg <= {16'(flight.in.erl), 16'(flight.in.erle)};
+          freeze_reg[flight.channel] <= flight.in.dt;
           dtd_sent = 1'b1;
         end
         if (!tone_sent && tone_due == cycle + 1) begin
-          tone_done <= 1'b1;
-          tone_nlp_off[flight.channel] <= flight.in.off;
+          tone_valid_reg <= 1'b1;
+          nlp_off_reg[flight.channel] <= flight.in.off;
           tone_sent = 1'b1;
         end
         if (inputs_complete()) begin
@@ -531,11 +719,15 @@ module mh_nlp_tb #(
   real tone_phase[NUM_CHANNELS];
   real tone_step[NUM_CHANNELS];
   bit disabled[NUM_CHANNELS];
+  bit stepped[NUM_CHANNELS];
+  bit qualify_edges;
   bit nlp_off[NUM_CHANNELS];
   bit last_dt[NUM_CHANNELS];
   shortint last_erl[NUM_CHANNELS];
   shortint last_erle[NUM_CHANNELS];
   int missing_permille;
+  int take_permille;
+  int store_restart_permille;
   int toggle_permille;
   bit default_config;
 
@@ -589,7 +781,7 @@ module mh_nlp_tb #(
     pick = draw_range(0, 9);
     talk[channel] = (pick < 6) ? TalkQuiet : (pick < 9) ? TalkFar : TalkDouble;
     case (talk[channel])
-      TalkQuiet: talk_left[channel] = draw_range(60, 500);
+      TalkQuiet: talk_left[channel] = qualify_edges ? draw_range(20, 60) : draw_range(60, 500);
       TalkFar: talk_left[channel] = draw_range(10, 200);
       default: talk_left[channel] = draw_range(5, 60);
     endcase
@@ -610,6 +802,15 @@ module mh_nlp_tb #(
     plan.in.off = nlp_off[channel];
     plan.in.far = (talk[channel] != TalkQuiet);
     if (chance(4)) plan.in.far = !plan.in.far;
+
+    // Raise the background by 20 dB at the 129th far-quiet sample after a restart, the first
+    // one in which bg no longer follows ps
+    if (model[channel].fresh || model[channel].seen < FreshQuiet) stepped[channel] = 1'b0;
+    if (!model[channel].fresh && model[channel].seen == FreshQuiet && !stepped[channel] &&
+        !plan.in.far) begin
+      stepped[channel] = 1'b1;
+      if (back_level[channel] < 300.0) back_level[channel] *= 10.0;
+    end
 
     // Residual and near end
     near_end = background(channel);
@@ -641,10 +842,11 @@ module mh_nlp_tb #(
       sum = (talk[channel] == TalkFar && !chance(10)) ? sum + draw_range(0, 6000)
           : sum + draw_range(-6000, 2);
       if (chance(20)) sum = sum + draw_range(-1, 1);
+      if (chance(100)) sum = int'($signed(active_cfg[channel].gate[15:0])) + draw_range(-1, 0);
       plan.in.erl = shortint'(draw_range(-3000, 6000));
       if (sum - int'(plan.in.erl) > 32767 || sum - int'(plan.in.erl) < -32768) plan.in.erl = 0;
       plan.in.erle = shortint'(sum - int'(plan.in.erl));
-      if (chance(5)) begin
+      if (chance(15)) begin
         plan.in.erl = chance(500) ? 16'sh7fff : 16'sh8000;
         plan.in.erle = chance(500) ? 16'sh7fff : 16'sh8000;
       end
@@ -659,6 +861,9 @@ module mh_nlp_tb #(
   task automatic offer(plan_t plan, int gap_max);
     repeat (draw_range(0, gap_max)) tick();
     flight = plan;
+    at_take_far = xorshift(take_state) % 1000 < take_permille;
+    at_take_dtd = xorshift(take_state) % 1000 < take_permille;
+    at_take_tone = xorshift(take_state) % 1000 < take_permille;
     rec_offer <= 1'b1;
     rec_channel <= 5'(plan.channel);
     rec_subframe <= plan.subframe;
@@ -722,9 +927,19 @@ module mh_nlp_tb #(
   task automatic accept_strobe(bit [31:0] restart, bit [31:0] enable, bit [31:0] gate,
                                bit [31:0] ramp, bit [31:0] back, bit [31:0] cng);
     longint frame_number;
+    bit held;
     accepted++;
     frames++;
     frame_number = accepted - 1 + frame_base;
+    held = 1'b0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (model[c].pending) held = 1'b1;
+      if (model[c].pending && restart[c]) restarts_in_store++;
+    end
+    if (held) begin
+      store_first = cycle + 1;
+      stores_checked++;
+    end
     for (int c = 0; c < NUM_CHANNELS; c++) model[c].strobe(frame_number);
     refit_watch = 1'b0;
     frame_accept <= 1'b0;
@@ -743,8 +958,6 @@ module mh_nlp_tb #(
       if (restart[c]) begin
         if (model[c].shaped) shaped_restarts++;
         model[c].restart();
-        dtd_freeze[c] <= 1'b0;
-        tone_nlp_off[c] <= 1'b0;
         last_dt[c] = 1'b0;
         restarts++;
       end
@@ -760,6 +973,17 @@ module mh_nlp_tb #(
   bit [31:0] next_cng;
   bit [31:0] next_enable;
 
+  // MIN_QUALIFY for the strobe ahead: the count of the block that the frame will close, or one
+  // above it
+
+  function automatic void set_qualify_edge(bit [31:0] restart);
+    int channel;
+    channel = int'((accepted + frame_base) % PhaseFrames);
+    if (channel >= NUM_CHANNELS || !enabled[channel] || restart[channel]) return;
+    if (model[channel].fresh || model[channel].count == 0) return;
+    next_back[31:16] = 16'(model[channel].count + draw_range(0, 1));
+  endfunction
+
   task automatic run_frame(int gap_max, int config_permille);
     bit [31:0] restart;
     bit new_enable;
@@ -770,6 +994,11 @@ module mh_nlp_tb #(
       new_wideband = wideband[c];
       if (chance(toggle_permille)) new_enable = !enabled[c];
       if (chance(toggle_permille)) new_wideband = !wideband[c];
+
+      // Switch the mode now and then at the strobe that stores a held fit, so the restart
+      // meets the store
+      if (new_enable && enabled[c] && model[c].pending && chance(store_restart_permille))
+        new_wideband = !wideband[c];
       if (new_enable && (!enabled[c] || new_wideband != wideband[c])) restart[c] = 1'b1;
       enabled[c] = new_enable;
       wideband[c] = new_wideband;
@@ -781,6 +1010,7 @@ module mh_nlp_tb #(
     if (!default_config && chance(config_permille)) begin
       draw_config(next_gate, next_ramp, next_back, next_cng);
     end
+    if (qualify_edges) set_qualify_edge(restart);
     strobe(restart, next_enable, next_gate, next_ramp, next_back, next_cng, draw_range(0, 40));
     repeat (draw_range(0, 4)) tick();
     for (int c = 0; c < NUM_CHANNELS; c++) if (enabled[c]) offer(plan_record(c, 1'b0), gap_max);
@@ -807,8 +1037,6 @@ module mh_nlp_tb #(
       model[c].reset();
       last_dt[c] = 1'b0;
     end
-    dtd_freeze <= 32'h0;
-    tone_nlp_off <= 32'h0;
     resets++;
     rst_n <= 1'b1;
     frame_accept <= 1'b1;
@@ -865,7 +1093,9 @@ module mh_nlp_tb #(
     default_config = 1'b0;
     ready_policy = ReadyRandom;
     toggle_permille = 10;
+    store_restart_permille = 300;
     phase_traffic("random settings", 300 * scale, 30, 20);
+    store_restart_permille = 0;
 
     // Resets inside frames and refits
     for (int k = 0; k < 4; k++) begin
@@ -901,6 +1131,15 @@ module mh_nlp_tb #(
     next_ramp = 32'h0800_4000;
     toggle_permille = 1;
     phase_traffic("fast attack", 250 * scale, 8, 0);
+
+    // Zero steps, which switch in one sample, and MIN_QUALIFY set to the count of the block
+    // that the next frame closes, or one above it
+    next_gate = 32'h0000_1200;
+    next_ramp = 32'h0000_0000;
+    toggle_permille = 1;
+    qualify_edges = 1'b1;
+    phase_traffic("zero steps and qualifying edges", 150 * scale, 8, 0);
+    qualify_edges = 1'b0;
 
     // Drain
     strobe(32'h0, next_enable, next_gate, next_ramp, next_back, next_cng, 0);
@@ -939,6 +1178,26 @@ module mh_nlp_tb #(
     if (shaped_restarts == 0) fail("no channel with an average was restarted");
     if (recip_requests == 0) fail("the reciprocal port was never used");
     if (refits_alone == 0) fail("no refit ended with no record after it");
+    $display("port timing checked on %0d records, %0d sixth-order refits and %0d fit stores, %0d of them against a restart",
+             timing_checked, exact_refits, stores_checked, restarts_in_store);
+    $display("results in the cycle of rec_taken: far %0d, detector %0d, tone %0d",
+             results_at_take[0], results_at_take[1], results_at_take[2]);
+    $display("gate decisions at the threshold %0d, one below it %0d, ERL + ERLE beyond 16 bits %0d",
+             at_threshold, below_threshold, sum_beyond_16_bits);
+    if (exact_refits == 0 || stores_checked == 0) fail("no sixth-order refit or fit store was timed");
+    if (restarts_in_store == 0) fail("no restart met the store of a held fit");
+    $display("refits with count at MIN_QUALIFY %0d, one below it %0d",
+             qualify_at_min, qualify_below_min);
+    $display("weights moved with a zero step: FADE %0d, ATTACK %0d, RELEASE %0d",
+             zero_step_moves[0], zero_step_moves[1], zero_step_moves[2]);
+    if (qualify_at_min == 0 || qualify_below_min == 0)
+      fail("no block closed with its count at MIN_QUALIFY or one below");
+    if (zero_step_moves[0] == 0 || zero_step_moves[1] == 0 || zero_step_moves[2] == 0)
+      fail("a weight never moved with a zero step");
+    if (results_at_take[0] == 0 || results_at_take[1] == 0 || results_at_take[2] == 0)
+      fail("a result never came in the cycle of rec_taken");
+    if (at_threshold == 0 || below_threshold == 0 || sum_beyond_16_bits == 0)
+      fail("a gate decision at the threshold or beyond 16 bits was never made");
     if (expected.size() != 0) fail("Sout writes still expected at the end");
     if (refit_outcomes[FitRejected] == 0)
       $display("note: no refit was rejected by the reflection guard in this run");
@@ -1169,11 +1428,19 @@ module mh_nlp_tb #(
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("FRAME_BASE=%d", frame_base)) frame_base = 0;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "nlp";
+    // Refuse a run that names no test
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
+    if (test_name == "") begin
+      $display("TEST FAILED: no test named, give +TEST=nlp or +TEST=cng_level_low to mh_nlp_tb");
+      $fatal(1, "no test named");
+    end
+
     plan_state = 32'h9e37_79b9 ^ 32'(seed);
     agent_state = 32'h85eb_ca6b ^ 32'(seed * 7 + 1);
     if (plan_state == 0) plan_state = 1;
     if (agent_state == 0) agent_state = 1;
+    take_state = 32'h2545_f491 ^ 32'(seed * 13 + 5);
+    if (take_state == 0) take_state = 1;
     $display("mh_nlp_tb: %s, NUM_CHANNELS %0d MAX_TAPS %0d seed %0d", test_name, NUM_CHANNELS,
              MAX_TAPS, seed);
     refit_fd = 0;
@@ -1187,6 +1454,9 @@ module mh_nlp_tb #(
 
     // Testbench state never relies on initial values either
     foreach (refit_outcomes[i]) refit_outcomes[i] = 0;
+    foreach (results_at_take[i]) results_at_take[i] = 0;
+    foreach (zero_step_moves[i]) zero_step_moves[i] = 0;
+    qualify_edges = 1'b0;
     reciprocal = new();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       model[c] = new(c, MAX_TAPS, reciprocal);
@@ -1197,6 +1467,7 @@ module mh_nlp_tb #(
       talk_left[c] = draw_range(0, 200);
       tone_phase[c] = 0.0;
       disabled[c] = 1'b0;
+      stepped[c] = 1'b0;
       nlp_off[c] = 1'b0;
       last_dt[c] = 1'b0;
       last_erl[c] = 0;
@@ -1209,6 +1480,8 @@ module mh_nlp_tb #(
     cng_measuring = 1'b0;
     ready_policy = ReadyStep;
     missing_permille = 20;
+    take_permille = 150;
+    store_restart_permille = 0;
     toggle_permille = 2;
     default_config = 1'b1;
     next_enable = 32'hFFFF_FFFF;
@@ -1220,8 +1493,11 @@ module mh_nlp_tb #(
     others_ready = 1'b1;
     frame_accept = 1'b0;
     chan_restart = 32'h0;
-    dtd_freeze = 32'h0;
-    tone_nlp_off = 32'h0;
+    freeze_reg = 32'h0;
+    nlp_off_reg = 32'h0;
+    at_take_far = 1'b0;
+    at_take_dtd = 1'b0;
+    at_take_tone = 1'b0;
     cfg_nlp_enable = 32'h0;
     cfg_nlp_gate = 32'h0400_1200;
     cfg_nlp_ramp = 32'h0800_0200;
