@@ -490,12 +490,18 @@ Tests
        low otherwise unless a shorter refit may still run. Each of the three
        results comes in the cycle of ``rec_taken`` in about one record in
        seven, and ``dtd_freeze`` and ``tone_nlp_off`` carry random bits except
-       for the record's own bit in the cycle of its pulse. The run fails
-       unless it has gate decisions with ERL + ERLE exactly at THRESHOLD and
-       one below it, and beyond the 16-bit range, on records that would
-       otherwise gate, and a restart at the strobe that stores the channel's
-       held fit. The bench fails when ``+TEST`` is missing or names another
-       test.
+       for the record's own bit in the cycle of its pulse. At a channel's
+       129th far-quiet sample after a restart, the first to which the
+       qualifying bound applies, e(n) is full scale. A last
+       phase runs with FADE, ATTACK and RELEASE at zero, and sets MIN_QUALIFY
+       at each strobe to the count of the block that the frame will close or
+       one above it. The run fails unless it has gate decisions with ERL +
+       ERLE exactly at THRESHOLD and one below it, and beyond the 16-bit
+       range, on records that would otherwise gate, each weight moving in one
+       sample with a zero step, blocks closed with their count at MIN_QUALIFY
+       and one below it, and a restart at the strobe that stores the
+       channel's held fit. The bench fails when ``+TEST`` is missing or names
+       another test.
    * - ``refit``
      - unitrefit
      - Every refit of ``mh_nlp_refit`` against the bench's own reading of the

@@ -790,6 +790,7 @@ module mh_nlp_tb #(
 
   function automatic plan_t plan_record(int channel, bit subframe);
     plan_t plan;
+    bit impulse;
     real near_end;
     real residual;
     real value;
@@ -803,13 +804,15 @@ module mh_nlp_tb #(
     plan.in.far = (talk[channel] != TalkQuiet);
     if (chance(4)) plan.in.far = !plan.in.far;
 
-    // Raise the background by 20 dB at the 129th far-quiet sample after a restart, the first
-    // one in which bg no longer follows ps
+    // Put an e(n) of about 30 times the background's rms at the 129th far-quiet sample after a
+    // restart, the first one in which bg no longer follows ps. It must not qualify, so bg
+    // hardly moves, and ps is back under the bound within about 40 samples.
+    impulse = 1'b0;
     if (model[channel].fresh || model[channel].seen < FreshQuiet) stepped[channel] = 1'b0;
     if (!model[channel].fresh && model[channel].seen == FreshQuiet && !stepped[channel] &&
         !plan.in.far) begin
       stepped[channel] = 1'b1;
-      if (back_level[channel] < 300.0) back_level[channel] *= 10.0;
+      impulse = 1'b1;
     end
 
     // Residual and near end
@@ -819,6 +822,7 @@ module mh_nlp_tb #(
     if (talk[channel] == TalkDouble) near_end += 6000.0 * gauss();
     value = near_end + residual;
     plan.in.e = clamp16(value);
+    if (impulse) plan.in.e = clamp16(30.0 * $sqrt(real'(model[channel].ps) / 4096.0) + 30.0);
     plan.in.d = clamp16(value + ((talk[channel] != TalkQuiet) ? 8000.0 * gauss() : 30.0 * gauss()));
     if (back_kind[channel] != BackSilent && chance(5)) plan.in.e = chance(500) ? 16'sh7fff : 16'sh8000;
     if (chance(5)) plan.in.d = chance(500) ? 16'sh7fff : 16'sh8000;
@@ -1002,7 +1006,7 @@ module mh_nlp_tb #(
       if (new_enable && (!enabled[c] || new_wideband != wideband[c])) restart[c] = 1'b1;
       enabled[c] = new_enable;
       wideband[c] = new_wideband;
-      if (chance(disabled[c] ? 30 : toggle_permille)) disabled[c] = !disabled[c];
+      if (chance(disabled[c] ? 30 : (qualify_edges ? 20 : toggle_permille))) disabled[c] = !disabled[c];
       if (chance(nlp_off[c] ? 30 : toggle_permille)) nlp_off[c] = !nlp_off[c];
       if (chance(next_enable[c] ? toggle_permille : 30)) next_enable[c] = !next_enable[c];
       next_talk(c);
