@@ -485,14 +485,16 @@ Tests
        ``rec_taken``. ``nlp_idle`` is low from the cycle after ``rec_taken``
        until 12 cycles after Sout and in the 4 cycles after a strobe that
        stores a held fit, and high in every other cycle. ``nlp_busy`` is high
-       until 11 cycles after Sout and, for a sixth-order refit, until cycle
-       248 plus one for every cycle in which a reciprocal request waited, and
-       low otherwise unless a shorter refit may still run. Each of the three
+       until 11 cycles after Sout and, for a sixth-order refit, until 248
+       cycles after ``rec_taken`` plus one for every cycle in which a
+       reciprocal request waited, and low otherwise unless a shorter refit may
+       still run. Each of the three
        results comes in the cycle of ``rec_taken`` in about one record in
        seven, and ``dtd_freeze`` and ``tone_nlp_off`` carry random bits except
        for the record's own bit in the cycle of its pulse. At a channel's
        129th far-quiet sample after a restart, the first to which the
-       qualifying bound applies, e(n) is full scale. A last
+       qualifying bound applies, e(n) is about 30 times the background's
+       rms, so the sample must not qualify and ``bg`` hardly moves. A last
        phase runs with FADE, ATTACK and RELEASE at zero, and sets MIN_QUALIFY
        at each strobe to the count of the block that the frame will close or
        one above it. The run fails unless it has gate decisions with ERL +
