@@ -80,6 +80,7 @@ module mh_norm #(
   localparam integer StatW = 32;
   localparam integer MuW = `MH_MU_W;
   localparam [Channels-1:0] ChannelMask = {Channels{1'b1}} >> (Channels - NUM_CHANNELS);
+  localparam [ChW:0] ChannelLimit = NUM_CHANNELS[ChW:0];
   localparam [ShiftW-1:0] ShiftRestart = {ShiftW{1'b1}};
   localparam TagStep = 1'b0;
   localparam TagLow = 1'b1;
@@ -117,6 +118,8 @@ module mh_norm #(
   reg     [           StatW-1:0] l1_quarter_reg;
   reg                            restart_seen_reg;
   wire                           write_back;
+  wire                           write_channel;
+  wire                           restart_any;
   wire    [             MuW-1:0] mu_epc;
   wire    [             MuW-1:0] mu_fine;
   reg     [             MuW-1:0] mu_eff;
@@ -320,6 +323,11 @@ module mh_norm #(
   );
 
   // Update the channel state
+  // A restart of one channel and the write-back of another can meet in one
+  // cycle. The restart loop comes last, so that it wins for its own channel.
+  assign write_channel = write_back && ({1'b0, channel_reg} < ChannelLimit);
+  assign restart_any   = |(chan_restart & ChannelMask);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       energy_reg       <= {(Channels * EnergyW) {1'b0}};
@@ -328,19 +336,22 @@ module mh_norm #(
       scalar_shift_reg <= {Channels{ShiftRestart}};
       adapt_reg        <= {Channels{1'b0}};
     end else begin
-      for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin
-        if (chan_restart[channel]) begin
-          energy_reg[channel*EnergyW+:EnergyW]     <= {EnergyW{1'b0}};
-          scalar_a_reg[channel*AW+:AW]             <= {AW{1'b0}};
-          scalar_b_reg[channel*BW+:BW]             <= {BW{1'b0}};
-          scalar_shift_reg[channel*ShiftW+:ShiftW] <= ShiftRestart;
-          adapt_reg[channel]                       <= 1'b0;
-        end else if (write_back && (channel_reg == channel[ChW-1:0])) begin
-          energy_reg[channel*EnergyW+:EnergyW]     <= step_energy;
-          scalar_a_reg[channel*AW+:AW]             <= step_scalar_a;
-          scalar_b_reg[channel*BW+:BW]             <= step_scalar_b;
-          scalar_shift_reg[channel*ShiftW+:ShiftW] <= step_scalar_shift;
-          adapt_reg[channel]                       <= step_far_active && !missing_reg;
+      if (write_channel) begin
+        energy_reg[channel_reg*EnergyW+:EnergyW]     <= step_energy;
+        scalar_a_reg[channel_reg*AW+:AW]             <= step_scalar_a;
+        scalar_b_reg[channel_reg*BW+:BW]             <= step_scalar_b;
+        scalar_shift_reg[channel_reg*ShiftW+:ShiftW] <= step_scalar_shift;
+        adapt_reg[channel_reg]                       <= step_far_active && !missing_reg;
+      end
+      if (restart_any) begin
+        for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin
+          if (chan_restart[channel]) begin
+            energy_reg[channel*EnergyW+:EnergyW]     <= {EnergyW{1'b0}};
+            scalar_a_reg[channel*AW+:AW]             <= {AW{1'b0}};
+            scalar_b_reg[channel*BW+:BW]             <= {BW{1'b0}};
+            scalar_shift_reg[channel*ShiftW+:ShiftW] <= ShiftRestart;
+            adapt_reg[channel]                       <= 1'b0;
+          end
         end
       end
     end
