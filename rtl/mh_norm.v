@@ -250,8 +250,8 @@ module mh_norm #(
 
   // Raise or lower the step by the detector's flags
   // The raised step wins when both flags are set.
-  assign mu_epc  = cfg_epc_boost[MuW-1:0];
-  assign mu_fine = cfg_fine_step[MuW-1:0];
+  assign mu_epc  = cfg_epc_boost[`MH_EPC_BOOST_MU_EPC_LSB+:MuW];
+  assign mu_fine = cfg_fine_step[`MH_FINE_STEP_MU_FINE_LSB+:MuW];
 
   always @(*) begin
     if (dtd_boost[rec_channel]) begin
