@@ -149,7 +149,7 @@ needs Icarus Verilog.
 is simulated once) with `make formal` and `make mutants` alongside, then
 `make coverage` on the runs that the tests left. `slot_2000` is listed in
 `COV_PLAIN` and runs on its plain binary there, because instrumentation about
-doubles its 554 s of CPU, so it adds no coverage data. The twelve long runs of
+doubles its 432 s of CPU, so it adds no coverage data. The twelve long runs of
 `COV_USER` run on binaries with cover points alone, because the other runs
 reach every line and branch that they reach (the test plan gives the
 comparison). The line-coverage binaries are compiled at -O1 and linked with
@@ -187,11 +187,11 @@ known issues below. Both lists are empty at present.
 | Tones 150 Hz off, 7 dB under the threshold or 25 ms long, and reversals every 300 or 600 ms | none | no ANSWER for the first three and no REVERSAL for the last two | `make test` (`tone_reject`) |
 | Tone frequency offset | REVERSAL below 25 Hz off between consecutive blocks and below 12.5 Hz across a bridged block (specification) | REVERSAL 9.9 ms after a reversal at 2120 Hz (block edge) and 14.9 ms after one at 2110 Hz (bridged), ANSWER at 2080 Hz, each as the model decides | `make test` (`tone_detect`) |
 | dB conversion of the ERL and ERLE statistics | within 0.08 dB of 10 log10(U/V) inside the Q8.8 range (specification) | 0.0711 dB worst over 679,708 input pairs that bound the error of every 46-bit pair, in the model that the block matches bit for bit | `make test` (`selftest`) |
-| `make test` on 8 cores | 10 minutes | Not met. Not measured alone on this tree, but `slot_2000` alone takes 554 s of CPU on one thread, and the builds come before it | `make test` |
-| Whole CI run | half an hour | Not met on two cores. 45.6 minutes and 90.7 CPU-minutes (5,277 s user, 168 s system) on cores 0 and 1 of an otherwise idle machine, with an empty HOME, 65 passed and 0 failed, on the tree before the configuration copy of mh_nlp and the frame-load check of every shipped-size run. `slot_2000` took 554 s of CPU in it. The current tree took 34.5 minutes and 95.3 CPU-minutes (5,546 s user, 174 s system) on cores 0 to 3 beside a layout run on the other four, with an empty HOME, 65 passed and 0 failed, and `slot_2000` took 597 s of CPU there | `time taskset -c 0,1 bash .ci/run` and `time taskset -c 0-3 bash .ci/run` |
+| `make test` on 8 cores | 10 minutes | Not met. Not measured alone on this tree, but `slot_2000` alone took 432 s of CPU on one thread in the CI run below, and the builds come before it | `make test` |
+| Whole CI run | half an hour | Not met on two cores. 37.5 minutes and 74.7 CPU-minutes (4,341 s user, 139 s system) on cores 0 and 1, with an empty HOME, 75 passed and 0 failed, while a layout run used the other six cores (not an idle machine). `slot_2000` took 432 s of CPU in it. The earlier tree with 65 tests took 45.6 minutes and 90.7 CPU-minutes on cores 0 and 1 of an otherwise idle machine | `time taskset -c 0,1 bash .ci/run` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 reported gone (its line was rewritten), of 31 rows | `make mutants` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
-| RTL line and branch coverage | 90% | 99.3% lines (796 of 802), 98.0% branches (927 of 946), over every test except `slot_2000` and the twelve runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
+| RTL line and branch coverage | 90% | 99.2% lines (794 of 800), 98.5% branches (934 of 948), over every test except `slot_2000` and the twelve runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
 | Cover points of the test plan | every point hit | 82 of 82 hit over every test except `slot_2000` | `make coverage` |
 | Cells and RAM macros, full size | none | 259,136 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
 | Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +513 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata[11]`, through the unbuffered `rst_n` net, and +1,033 ps from a register or macro (a multiply product in mh_tone), 0 of 37,125 endpoints failing | `make synth` |
@@ -218,7 +218,8 @@ Comfort noise plays on every undisturbed processor channel, with 1,014 to 2,354
 samples with the gate closed and 918 to 2,191 with comfort noise alone on the
 five that ran all 2,000 frames undisturbed.
 
-Synthesis by unit, at the slow corner before placement (`make synth`):
+Synthesis by unit, at the slow corner before placement (`make synth`), run
+before the changes that the known issues list as proved equal:
 
 | Unit | Cells | Macros | Worst slack | Worst slack from a register or macro |
 | --- | --- | --- | --- | --- |
@@ -263,18 +264,17 @@ below are open.
   of `B/4096`, so the scatter comes from `B` and from the measured powers,
   not from the filter arithmetic. No change that gives a margin on every
   seed has been found yet.
-- `make test` misses the ten-minute aim, because `slot_2000` alone takes 554 s
-  of CPU on one thread after the builds. A profile of it puts 1.6% in
+- `make test` misses the ten-minute aim, because `slot_2000` alone takes
+  about 430 s of CPU on one thread after the builds. A profile of it puts 1.6% in
   Verilator's assertion-control query, which Verilator makes once per group of
   assertions. A build that profiles every statement puts about 18% in the
   bound checkers, spread over about 250 assertions, and most of the rest in
   the RTL, where the per-cycle loops over every channel in mh_regs, mh_norm,
   mh_dtd and mh_mem are the largest share.
   Two Verilator threads cost about four times the CPU, so they are not used.
-- The whole CI run misses its half-hour aim on two cores, where it took 45.6
-  minutes, because it needs about 91 CPU-minutes. On four cores beside a
-  layout run it took 34.5 minutes, and it has not been timed on an idle
-  machine with more than two cores.
+- The whole CI run misses its half-hour aim on two cores, where it took 37.5
+  minutes and 75 CPU-minutes beside a layout run. It has not been timed on an
+  idle machine since the test list grew from 65 to 75 tests.
 - Layout has passed for mh_filt, mh_tone, mh_frame (16 channels), mh_dtd,
   mh_norm, mh_nlp and mh_regs (16 channels).
   The first three were timed with port budgets from the ideal clock edge.
@@ -290,36 +290,38 @@ below are open.
   gave -155 ps at the slow corner from `cfg_nlp_gate` to the gain weight under
   the unit run's half-period input budget, and with it +361 ps. mh_regs,
   mh_norm, mh_dtd and mh_tone were laid out before their register fields were
-  named and before `mh_dtd_flags` was split from mh_dtd. A Yosys equivalence
-  check (`equiv_make`, `equiv_simple` and `equiv_induct`) of each changed
-  module against its earlier RTL at the shipped size proved every cell equal,
-  so their rows stand. The check was run by hand and is not a make target.
-- mh_mem has missed layout in every run. The first ended at -399 ps setup
-  at WC after clock-tree synthesis, with 111 hold violations, because its flops
-  were clocked up to 1.26 ns after the edge and 650 ps after its macros while
-  the port budgets started at the ideal edge. The second measures every port
-  budget from the clock at a flop of the unit and places the 32 macros in two
-  facing rows. Its detailed router left 5,356 violations after the first
-  iteration and grew past 12 GB, and the out-of-memory killer stopped it in
-  the second, beside another router and a CI run, as it had stopped the two
-  earlier routes of this floorplan. A third run of the same floorplan, with
-  no other router beside it, reached +15.1 ps setup at WC and +13.7 ps hold
-  at BC after global routing. Its detailed router
-  peaked at 11.8 GB and left 5,618 violations after the first iteration and
-  2,737 after the second, most of them end-of-line keep-out and shorts on M2
-  to M4 around the macro pins, and it was stopped after 78 minutes so that
-  mh_nlp could be routed. Its detailed route was then run again alone from
-  the same global route with eight threads. It reached no violation after
-  eight iterations in 40 minutes at a 13.2 GB peak, and every one of the
-  9,740 nets is routed, but the routed timing misses. Setup at WC is -52.0 ps
-  on four endpoints (from the `job_channel` input through hold buffers to
-  `gap_full_reg`), and hold is -51.9 ps at WC on 70 endpoints and -38.0 ps at
-  BC on 74, all on macro data and address pins. The clock reaches the macros
-  about 115 ps after the flops that drive them at BC, and with the macros'
-  50 ps hold time the routed wires no longer cover that. mh_mem has 8,443
-  cells, 32 macros and 109,514 um2 at 65.2% utilization in that run. A fix
-  needs the macro clock latency balanced against the flops in clock-tree
-  synthesis or another floorplan, and it has not been tried.
+  named and before `mh_dtd_flags` was split from mh_dtd. After the layouts,
+  widths and fields were also named in mh_dtd and its submodules, mh_tone,
+  mh_nlp with its path and refit modules, mh_filt_lane, mh_frame and mh_lec,
+  and mh_norm now loads a channel's state through one indexed write. A Yosys
+  equivalence check (`equiv_make`, `equiv_simple` and `equiv_induct`) of each
+  changed module against its earlier RTL proved every cell equal at the
+  shipped size, and mh_frame and mh_lec also at 16 channels, so every row
+  stands on the current RTL. The check was run by hand and is not a make
+  target.
+- mh_mem has missed layout in every run, most recently by 4.3 ps. The first
+  run ended at -399 ps setup at WC after clock-tree synthesis, with 111 hold
+  violations, because its flops were clocked up to 1.26 ns after the edge and
+  650 ps after its macros while the port budgets started at the ideal edge.
+  Later runs measure every port budget from the clock at a flop of the unit
+  and place the 32 macros in two facing rows. With the flow's 15 ps hold
+  margin, the first of them that was routed to the end (alone, eight threads,
+  40 minutes at a 13.2 GB peak) had every net routed and no DRC violation, but
+  -52.0 ps of setup at WC and -51.9 ps and -38.0 ps of hold at WC and BC on
+  macro data and address pins. Its routed clock reached the macros about
+  40 ps later, against their driving flops, than the global-route estimate
+  that the repairs had timed with. mh_mem is therefore repaired with a 100 ps
+  setup margin and an 80 ps hold margin (`syn/config.mk`). Its run with these
+  margins (`make pnr UNIT=mh_mem`) gave +95.6 ps setup and +79.5 ps hold after global routing, and after the
+  detailed route (six threads beside other work, 93 minutes in all) every one
+  of its 12,173 nets is routed with no DRC violation, and hold is met at both
+  corners (+30.6 ps at WC, +18.7 ps at BC), as is setup at BC (+558.7 ps).
+  Setup at WC misses by 4.3 ps on two endpoints, from the `job_channel` input
+  (its half-period budget) through the 32-way fill-count select and six hold
+  buffers to `gap_full_reg`. It has 10,876 cells, 32 macros and 109,700 um2 at
+  65.3% utilization. Selecting the fill count a cycle ahead of the
+  comparison, or a lower fan-out of `job_channel`, would shorten the path,
+  and neither has been tried.
 - mh_norm passed once its route was run again alone from the global route of
   the earlier run, which the out-of-memory killer had stopped at 12 GB beside
   another router and a CI run. Its detailed router took 11 GB.
