@@ -97,6 +97,6 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)mh_mem_macros.tcl
 # 40 ps later than their driving flops and the port budgets' reference flop,
 # so repairs that aimed 15 ps high left -52 ps of setup at WC and of hold at
 # both corners once routed.
-export SETUP_SLACK_MARGIN = 100
+export SETUP_SLACK_MARGIN = 150
 export HOLD_SLACK_MARGIN = 80
 endif
