@@ -96,7 +96,8 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)mh_mem_macros.tcl
 # Against the global-route estimate, its routed clock reached the macros about
 # 40 ps later than their driving flops and the port budgets' reference flop,
 # so repairs that aimed 15 ps high left -52 ps of setup at WC and of hold at
-# both corners once routed.
+# both corners once routed. A 100 ps setup margin still left -4.3 ps at WC on
+# the job_channel input path, which lost 100 ps from global to detailed route.
 export SETUP_SLACK_MARGIN = 150
 export HOLD_SLACK_MARGIN = 80
 endif

@@ -11,6 +11,7 @@ stall.
 
 The RTL is Verilog-2005 with one clock domain, pipelined for 384 MHz in ASAP7.
 The SystemVerilog testbench checks it against a bit-exact transaction model.
+This is release 1.0, and every unit has passed layout.
 
 ## Block diagram
 
@@ -247,11 +248,12 @@ size.
 | mh_norm | shipped | 36,654 | 0 | 4,959 um2 | 40.8% | +77 ps | +56 ps | +428 ps | +25 ps | 37,036 of 37,036 | 0 |
 | mh_nlp | shipped | 32,651 | 3 | 6,557 um2 | 40.3% | +334 ps | +49 ps | +427 ps | +29 ps | 32,999 of 32,999 | 0 |
 | mh_regs | 16 channels | 33,646 | 0 | 4,881 um2 | 41.3% | +184 ps | +63 ps | +367 ps | +39 ps | 33,806 of 33,806 | 0 |
+| mh_mem | shipped | 11,098 | 32 | 109,725 um2 | 65.3% | +58.7 ps | +35.7 ps | +591.2 ps | +16.1 ps | 12,395 of 12,395 | 0 |
 
 ## Known issues
 
-This is not yet a release, because mh_mem has not passed layout. The items
-below are open.
+The items below are open in release 1.0. None of them is a failing test, a
+corruption of data or a hang.
 
 - `cng_level_low` passes with seed 1, the seed of the test list, with 0.67 dB
   to spare. Seeds 2 and 3, which are not in the list, gave -0.77 to +1.56 dB
@@ -275,13 +277,13 @@ below are open.
 - The whole CI run misses its half-hour aim on two cores, where it took 37.5
   minutes and 75 CPU-minutes beside a layout run. It has not been timed on an
   idle machine since the test list grew from 65 to 75 tests.
-- Layout has passed for mh_filt, mh_tone, mh_frame (16 channels), mh_dtd,
-  mh_norm, mh_nlp and mh_regs (16 channels).
-  The first three were timed with port budgets from the ideal clock edge.
+- Layout has passed for every unit, with mh_frame and mh_regs at 16 channels.
+  mh_filt, mh_tone and mh_frame were timed with port budgets from the ideal
+  clock edge.
   mh_dtd passed on its second attempt, after its first missed hold at BC on
   three macro address pins by up to 5.1 ps, because routing lowered the hold
   slack below the estimate that the repairs had met. The flow now repairs hold
-  with a 15 ps margin for every unit. Paths that pass
+  with a 15 ps margin for every unit but mh_mem. Paths that pass
   straight through a unit (`rec_ready` to `rec_taken` in mh_filt) are false
   paths in the unit runs and are timed only by `make synth`.
   mh_nlp was laid out again on its current RTL, with the comfort-noise change
@@ -299,29 +301,22 @@ below are open.
   shipped size, and mh_frame and mh_lec also at 16 channels, so every row
   stands on the current RTL. The check was run by hand and is not a make
   target.
-- mh_mem has missed layout in every run, most recently by 4.3 ps. The first
-  run ended at -399 ps setup at WC after clock-tree synthesis, with 111 hold
-  violations, because its flops were clocked up to 1.26 ns after the edge and
-  650 ps after its macros while the port budgets started at the ideal edge.
-  Later runs measure every port budget from the clock at a flop of the unit
-  and place the 32 macros in two facing rows. With the flow's 15 ps hold
-  margin, the first of them that was routed to the end (alone, eight threads,
-  40 minutes at a 13.2 GB peak) had every net routed and no DRC violation, but
-  -52.0 ps of setup at WC and -51.9 ps and -38.0 ps of hold at WC and BC on
-  macro data and address pins. Its routed clock reached the macros about
-  40 ps later, against their driving flops, than the global-route estimate
-  that the repairs had timed with. mh_mem is therefore repaired with a 100 ps
-  setup margin and an 80 ps hold margin (`syn/config.mk`). Its run with these
-  margins (`make pnr UNIT=mh_mem`) gave +95.6 ps setup and +79.5 ps hold after global routing, and after the
-  detailed route (six threads beside other work, 93 minutes in all) every one
-  of its 12,173 nets is routed with no DRC violation, and hold is met at both
-  corners (+30.6 ps at WC, +18.7 ps at BC), as is setup at BC (+558.7 ps).
-  Setup at WC misses by 4.3 ps on two endpoints, from the `job_channel` input
-  (its half-period budget) through the 32-way fill-count select and six hold
-  buffers to `gap_full_reg`. It has 10,876 cells, 32 macros and 109,700 um2 at
-  65.3% utilization. Selecting the fill count a cycle ahead of the
-  comparison, or a lower fan-out of `job_channel`, would shorten the path,
-  and neither has been tried.
+- mh_mem passed layout once its repairs were given wide margins. Its first run
+  ended at -399 ps setup at WC after clock-tree synthesis, because its flops
+  were clocked up to 1.26 ns after the edge and 650 ps after its macros while
+  the port budgets started at the ideal edge. Later runs measure every port budget from the clock at a
+  flop of the unit and place the 32 macros in two facing rows. With the flow's
+  15 ps hold margin, the routed result then missed setup at WC by 52.0 ps and
+  hold by 51.9 ps at WC and 38.0 ps at BC on macro data and address pins,
+  because the routed clock reached the macros about 40 ps later, against their
+  driving flops, than the global-route estimate that the repairs had timed
+  with. With margins of 100 ps for setup and 80 ps for hold, hold was met at
+  both corners once routed, but setup at WC missed by 4.3 ps on two endpoints,
+  from the `job_channel` input through the 32-way fill-count select to
+  `gap_full_reg`, where it had +95.6 ps after global routing. With a 150 ps
+  setup margin (`syn/config.mk`) it passes with the figures of the table.
+  mh_mem runs at 65% utilization, and its detailed router took 51 minutes on
+  six threads beside other work, at a 12.9 GB peak.
 - mh_norm passed once its route was run again alone from the global route of
   the earlier run, which the out-of-memory killer had stopped at 12 GB beside
   another router and a CI run. Its detailed router took 11 GB.
