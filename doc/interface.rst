@@ -69,8 +69,8 @@ linter or synthesis tool fails and names that module:
      - ``mh_lec_illegal_slot_table``
 
 You must keep the frame strobe period, counted from one T0 to the next, at or
-above two limits: the offset of the last slot plus one cycle, and the largest
-``FRAME_LOAD`` that your channel configuration produces. The block ignores a
+above two limits: the offset of the last slot plus one cycle, and one cycle
+more than the largest ``FRAME_LOAD`` that your channel configuration produces. The block ignores a
 strobe that comes earlier (see Frame schedule).
 
 Top-level ports
@@ -304,7 +304,9 @@ After an accepted strobe the engine runs one job per expected entry. Round 0
 takes subframe 0 of every enabled channel in increasing channel order. Round 1
 takes subframe 1 of every enabled wideband channel in increasing channel order.
 Every enabled channel runs its full pass every sample, whether it adapts, is
-frozen or is bypassed, so the frame's cycle count depends only on the mode mix.
+frozen or is bypassed, so the frame's cycle count depends only on the mode mix,
+and by one cycle on the parity of T0, because jobs start on even cycles of a
+free-running parity bit.
 The engine is idle once Sout and Rout of the last job are in the output buffer,
 the step scalars of every job of the frame have been written and no comfort
 noise refit is in progress. Its first idle cycle is the latest of the cycle
@@ -1486,7 +1488,11 @@ Performance
      - within 1 dB in every 10 ms window
 
 The ERLE target applies to sparse echo paths with up to 40 ms of pure delay,
-an ERL of 6 to 20 dB and near-end noise 50 dB below the far end. ERLE is
+an ERL of 6 to 20 dB and near-end noise 50 dB below the far end, and to a
+white far end at any level from -25 to -10 dBm0. The fixed-point target applies
+under the same conditions. The floating-point IPNLMS adapts on the passes where
+the block adapted, with the block's ``mu_eff``, and its error is rounded to a
+whole sample, as Sout carries it, before its ERLE is measured. ERLE is
 measured before any nonlinear processing as the ratio of echo power to residual
 echo power over 10 ms windows, where the residual echo is e(n) minus the
 near-end noise that entered Sin. Leaving the noise out keeps the figure from
@@ -1952,7 +1958,9 @@ Channel c has eight words at ``0x400 + 0x20*c``. Channels at or above
 
 The MODE field uses 0 ADAPT, 1 CLEAR, 2 HOLD and 3 HOLD_ZERO. EPC and FINE are
 the detector's raised-step and fine flags after the last record. NLP_GATE is the
-processor's ``gate`` and CNG_FIT its ``fit`` after the last record. ``CH_STATE``,
+processor's ``gate`` and CNG_FIT its ``fit`` after the last record. DISABLED is
+set when the last pass was disabled (``CH_BYPASS`` or a tone reversal).
+``CH_STATE``,
 ``CH_POWER`` and ``CH_L1`` of a channel that has not yet been processed since
 reset read zero.
 
