@@ -4,6 +4,38 @@
 set clk_period 2604
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Give the feed-through ports their own arrival times
+# A few unit outputs follow unit inputs through logic alone, and these nets
+# chain across up to three units in one cycle: the idle flags through mh_norm
+# and mh_filt to every tail unit, nlp_busy through mh_frame to mh_regs and
+# its read data, and the active channel configuration from mh_regs through
+# mh_frame and mh_tone. The cycle is split along each chain instead of in
+# half, so every feed-through has its own budget in the unit runs. Each value
+# is the time, as a fraction of the period, by which the signal is valid at
+# the unit boundary. The configuration comes straight from flops.
+array set port_arrival {
+  cfg_enable 0.30
+  cfg_wideband 0.30
+  cfg_tone_enable 0.30
+  dtd_idle 0.45
+  tone_idle 0.45
+  nlp_idle 0.45
+  nlp_busy 0.30
+  rec_ready 0.58
+  rec_taken 0.66
+  tone_disable 0.45
+  tone_nlp_off 0.45
+  frame_accept 0.50
+  frame_reject 0.50
+  engine_busy 0.50
+  frame_load_valid 0.50
+}
+
+proc port_base_name { port } {
+  regsub {\[[0-9]+\]$} [get_name $port] {} name
+  return $name
+}
+
 # Sort the ports
 # The block ports keep their names inside the units, so one set of budgets
 # serves mh_lec and every unit as the top. A unit port with any other name
@@ -14,6 +46,7 @@ set stream_inputs {}
 set ready_inputs {}
 set apb_inputs {}
 set unit_inputs {}
+set chain_inputs {}
 foreach port [all_inputs -no_clocks] {
   set name [get_name $port]
   if { $name eq "rst_n" } {
@@ -26,6 +59,8 @@ foreach port [all_inputs -no_clocks] {
     lappend ready_inputs $port
   } elseif { [regexp {^s_apb_} $name] } {
     lappend apb_inputs $port
+  } elseif { [info exists port_arrival([port_base_name $port])] } {
+    lappend chain_inputs $port
   } else {
     lappend unit_inputs $port
   }
@@ -36,6 +71,7 @@ set stream_outputs {}
 set apb_outputs {}
 set irq_outputs {}
 set unit_outputs {}
+set chain_outputs {}
 foreach port [all_outputs] {
   set name [get_name $port]
   if { [regexp {^s_(rin|sin)_tready} $name] } {
@@ -46,6 +82,8 @@ foreach port [all_outputs] {
     lappend apb_outputs $port
   } elseif { $name eq "irq" } {
     lappend irq_outputs $port
+  } elseif { [info exists port_arrival([port_base_name $port])] } {
+    lappend chain_outputs $port
   } else {
     lappend unit_outputs $port
   }
@@ -94,6 +132,7 @@ group_input_delay -min 25 $stream_inputs
 group_input_delay -min 25 $ready_inputs
 group_input_delay -min 25 $apb_inputs
 group_input_delay -min 25 $unit_inputs
+group_input_delay -min 25 $chain_inputs
 
 # Maximum input delays
 # The integrator delivers rst_n from its own reset synchronizer through a
@@ -115,6 +154,11 @@ group_input_delay -max [expr {0.50 * $clk_period}] $ready_inputs
 # unit may assume the signal arrives half a cycle after the edge.
 group_input_delay -max [expr {0.50 * $clk_period}] $unit_inputs
 
+# A feed-through input arrives at its own time from the table above.
+foreach port $chain_inputs {
+  group_input_delay -max [expr {$port_arrival([port_base_name $port]) * $clk_period}] $port
+}
+
 # Minimum output delays
 # Every output is captured by a flop on clk outside the block or in the
 # neighbouring unit, whose hold time is covered by the wire to it.
@@ -123,6 +167,7 @@ group_output_delay -min 0 $stream_outputs
 group_output_delay -min 0 $apb_outputs
 group_output_delay -min 0 $irq_outputs
 group_output_delay -min 0 $unit_outputs
+group_output_delay -min 0 $chain_outputs
 
 # Maximum output delays
 # The tready outputs, s_apb_pready and s_apb_pslverr pass rst_n or psel
@@ -140,10 +185,9 @@ group_output_delay -max [expr {0.30 * $clk_period}] $irq_outputs
 # clock across the boundary.
 group_output_delay -max [expr {0.50 * $clk_period}] $unit_outputs
 
-# Exclude the paths that pass straight through a unit from one neighbour to
-# another (rec_ready to rec_taken in mh_filt). The half-cycle budgets leave them
-# nothing, and their real budget depends on both neighbours. They are timed
-# whole, from flop to flop, by the block synthesis (make synth).
-if { [llength $unit_inputs] > 0 && [llength $unit_outputs] > 0 } {
-  set_false_path -from $unit_inputs -to $unit_outputs
+# A feed-through output must be valid at its own time from the table above,
+# which leaves the receiving unit the rest of the cycle.
+foreach port $chain_outputs {
+  group_output_delay -max [expr {(1.0 - $port_arrival([port_base_name $port])) * $clk_period}] \
+    $port
 }
