@@ -76,7 +76,7 @@ TESTS := \
 	strobe_edge_beats@mid strobe_edge_beats@mid:2 \
 	port_errors@mid port_errors@mid:2 event_timing@mid strobe_errors@mid long_stall@mid long_stall@mid:2 \
 	clipped_near_silent_far@mid clear_while_frozen@mid clear_against_diverge@mid meet_channel@mid \
-	dtd_double_talk@mid dtd_echo_jump@mid dtd_epc@mid dtd_diverge@mid dtd_fine@mid dtd_clipped_silent_far@mid \
+	dtd_double_talk@mid dtd_echo_jump@mid dtd_epc@mid dtd_diverge@mid dtd_fine@mid dtd_fine_config@mid dtd_clipped_silent_far@mid \
 	dtd_sin_gap@mid dtd_fresh_delay@erle \
 	tone_detect@mid tone_reject@mid tone_release@mid tone_threshold@mid dtd_boundary@mid tone_boundary@mid \
 	reset_in_t0@mid clear_in_double_talk@mid reversal_in_comfort_noise@mid register_map@mid status_timing@mid \

@@ -508,6 +508,17 @@ Tests
        samples after the declaration. With a TIME of 16 a second jump brings
        the flag back while the raised step runs, ``CH_STATE`` reads EPC and
        FINE together and the raised step is used
+   * - ``dtd_fine_config``
+     - mid
+     - A narrowband channel stops tracking once ``FAR_FLOOR`` is raised to
+       0xFFFF_FFFF, and a register write then lets the fine flag rise on a
+       HOLD record. With TRACK 2 and a TIME of 1,000 the channel is trained
+       until settle reaches 4 and flat 6, and TIME is then lowered to 1. After
+       a clear it is trained with TRACK 6 and TIME 0 until settle reaches 10,
+       and TRACK is then lowered to 2. The model must raise the flag on the
+       first record that uses the new value, ``CH_STATE.FINE`` is read in
+       every frame against the model, and the detector checker must accept
+       both rises
    * - ``dtd_clipped_silent_far``
      - mid
      - Full-scale clipped Sin under far-end silence at ERL 6 to 12 dB, on

@@ -1429,6 +1429,177 @@ package mh_tb_det_tests_pkg;
     endtask
   endclass
 
+  // Fine flag raised by a FINE_STEP or DTD_NCC write on a channel whose records do not track
+  class mh_tb_test_dtd_fine_config extends mh_tb_det_test;
+    localparam int Watched = 0;
+    localparam bit [31:0] NccTrack2 = 32'h0626_C000;
+    localparam bit [31:0] NccTrack6 = 32'h0666_C000;
+    localparam bit [31:0] NccReset = 32'h0696_C000;
+    localparam bit [31:0] FineTime1000 = 32'h03E8_1800;
+    localparam bit [31:0] FineTime1 = 32'h0001_1800;
+    localparam bit [31:0] FineTime0 = 32'h0000_1800;
+    localparam bit [31:0] FineReset = 32'h0400_1800;
+    localparam bit [31:0] FloorReset = 32'h0000_2000;
+    localparam bit [31:0] FloorNever = 32'hFFFF_FFFF;
+    localparam int HeldFrames = 2;
+    localparam real NoiseDb = 30.0;
+    int limit;
+
+    function new();
+      super.new("dtd_fine_config");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      limit = plusarg_int("LIMIT", 400);
+      frames = 2 * limit + 4 * HeldFrames + 20;
+      period_for(1);
+      set_watchdog(frames);
+    endfunction
+
+    // Run one frame and read CH_STATE at its end, where the read is held to the model
+    task next_frame(output bit [31:0] state);
+      wait_frames(1);
+      frame_end(1);
+      read(channel_reg(Watched, `MH_REG_CH_STATE), state);
+    endtask
+
+    function string detector_state();
+      mh_ref_det_pkg::mh_ref_dtd dtd;
+      dtd = env.frame.channel_model[Watched].dtd;
+      return $sformatf("settle %0d, flat %0d, fine %0d", dtd.settle, dtd.flat, dtd.fine_step());
+    endfunction
+
+    // Train from the sample `first` on until the model reaches both counts, and return whether
+    // it did within the limit
+    task train(int first, int settle, int flat, string label, output bit reached);
+      mh_ref_det_pkg::mh_ref_dtd dtd;
+      bit [31:0] state;
+      bit cleared;
+      int waited;
+      dtd = env.frame.channel_model[Watched].dtd;
+      reached = 1'b0;
+      cleared = 1'b0;
+      waited = 0;
+      while (!reached && waited < limit) begin
+        next_frame(state);
+        waited++;
+        for (int n = first; !cleared && n < watch.count(Watched); n++) begin
+          cleared = watch.samples[Watched][n].mode == ModeClear;
+        end
+        reached = cleared && dtd.settle >= settle && dtd.flat >= flat;
+      end
+      note($sformatf("%s: %0d frames, %s", label, waited, detector_state()));
+      check(reached, $sformatf("%s: settle %0d and flat %0d not reached within %0d frames", label,
+                               settle, flat, limit));
+      check(!dtd.fine_step(), $sformatf("%s: fine flag already set", label));
+    endtask
+
+    // Raise FAR_FLOOR above every energy, so that the channel's records stop tracking
+    task stop_tracking(string label);
+      mh_ref_det_pkg::mh_ref_dtd dtd;
+      bit [31:0] state;
+      int unsigned settle;
+      int unsigned flat;
+      int first;
+      dtd = env.frame.channel_model[Watched].dtd;
+      settle = dtd.settle;
+      flat = dtd.flat;
+      first = watch.count(Watched);
+      write_check(`MH_REG_FAR_FLOOR, FloorNever);
+      for (int f = 0; f <= HeldFrames; f++) next_frame(state);
+      for (int n = first; n < watch.count(Watched); n++) begin
+        check(!watch.samples[Watched][n].far_active && !watch.samples[Watched][n].fine,
+              $sformatf("%s: sample %0d far-end active or fine", label, n));
+      end
+      check(dtd.settle == settle && dtd.flat == flat, $sformatf(
+            "%s: %s after the far end went inactive, expected settle %0d, flat %0d", label,
+            detector_state(), settle, flat));
+      check(!state[StateFine], $sformatf("%s: CH_STATE %s with FINE set", label, mh_tb_hex(state)));
+    endtask
+
+    // Write one register and expect the fine flag on the first record that uses it
+    task raise(bit [11:0] addr, bit [31:0] value, string label);
+      bit [31:0] state;
+      int first;
+      first = watch.count(Watched);
+      write_check(addr, value);
+      next_frame(state);
+      if (first >= watch.count(Watched) || first < 1) begin
+        fail($sformatf("%s: no record after the write", label));
+        return;
+      end
+      note($sformatf("%s: sample %0d, %s", label, first, detector_state()));
+      check(watch.samples[Watched][first].mode == ModeHold, $sformatf(
+            "%s: sample %0d has mode %0d, expected HOLD", label, first,
+            watch.samples[Watched][first].mode));
+      check(!watch.samples[Watched][first-1].fine && watch.samples[Watched][first].fine,
+            $sformatf("%s: the model does not raise the fine flag on sample %0d", label, first));
+      next_frame(state);
+      check(state[StateFine], $sformatf("%s: CH_STATE %s, expected FINE", label,
+                                        mh_tb_hex(state)));
+    endtask
+
+    // Count the adapting records of the model from the sample `first` on
+    function int adapting_since(int first);
+      int total;
+      total = 0;
+      for (int n = first; n < watch.count(Watched); n++) begin
+        total += watch.samples[Watched][n].mode == ModeAdapt;
+      end
+      return total;
+    endfunction
+
+    virtual task run();
+      bit reached;
+      int first;
+
+      if (!require_sizes(8, 64, 32, 64)) return;
+      wait_reset_done();
+
+      // Keep the echo 20 dB down, so that no Geigel hit starts a hangover that stalls the
+      // training
+      enable = 32'h01;
+      wideband = 32'h00;
+      use_plant(Watched, FarWhite, -15.0, 20.0, 1.0, 1'b0, NoiseDb);
+      write_check(`MH_REG_DTD_NCC, NccTrack2);
+      write_check(RegFineStep, FineTime1000);
+      start(0);
+
+      // Lower TIME from 1000 to 1 while the channel does not track
+      train(0, 4, 6, "TRACK 2, TIME 1000", reached);
+      if (!reached) return;
+      note($sformatf("TRACK 2, TIME 1000: %0d adapting records since enable", adapting_since(0)));
+      stop_tracking("TIME lowered");
+      raise(RegFineStep, FineTime1, "TIME lowered to 1");
+
+      // Clear the channel and let it track again with TRACK 6 and TIME 0
+      wait_frames(1);
+      first = watch.count(Watched);
+      write_check(`MH_REG_FAR_FLOOR, FloorReset);
+      write_check(`MH_REG_DTD_NCC, NccTrack6);
+      write_check(RegFineStep, FineTime0);
+      write(`MH_REG_CH_CLEAR, 32'(1 << Watched));
+      train(first, 10, 0, "TRACK 6, TIME 0", reached);
+      if (!reached) return;
+      check(env.frame.channel_model[Watched].dtd.settle == 10, $sformatf(
+            "TRACK 6, TIME 0: %s, expected settle 10", detector_state()));
+      note($sformatf("TRACK 6, TIME 0: %0d adapting records since the clear",
+                     adapting_since(first)));
+
+      // Lower TRACK from 6 to 2 while the channel does not track
+      stop_tracking("TRACK lowered");
+      raise(`MH_REG_DTD_NCC, NccTrack2, "TRACK lowered to 2");
+
+      // Restore the reset settings
+      write_check(`MH_REG_FAR_FLOOR, FloorReset);
+      write_check(`MH_REG_DTD_NCC, NccReset);
+      write_check(RegFineStep, FineReset);
+      wait_frames(2);
+      check_quiet("end");
+    endtask
+  endclass
+
   // One tone scenario of a channel
   typedef struct {
     int path;
@@ -2261,6 +2432,11 @@ package mh_tb_det_tests_pkg;
       end
       "dtd_fresh_delay": begin
         mh_tb_test_dtd_fresh_delay test;
+        test = new();
+        return test;
+      end
+      "dtd_fine_config": begin
+        mh_tb_test_dtd_fine_config test;
         test = new();
         return test;
       end
