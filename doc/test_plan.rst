@@ -789,6 +789,13 @@ run, and each unit testbench binds the checkers of its own units:
   the channel last became fresh (the bound checkers of ``mh_dtd``, ``mh_tone``
   and ``mh_nlp``), and no word of the refit engine's average RAM, ``B``
   included, is read before it has been written since reset.
+* Double talk rises only on a trained channel, and neither it nor the fine
+  flag rises before the adapting records since the last clearing pass reach
+  2^TRACK. The fine flag also needs FINE_STEP.TIME adapting records since the
+  last clear, echo-path change or divergence. Each bound uses the smallest
+  value among the records of its stretch. For the fine flag these are all
+  records that were not missing, because the record that raises the flag
+  need not adapt, and for double talk only the adapting ones.
 * The handshakes, one-cycle pulses and time limits of every unit interface,
   among them the 120-cycle flag limit of the detectors, the processor's
   180-cycle Sout limit, the refit bound of 238 cycles plus one for each

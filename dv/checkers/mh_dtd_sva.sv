@@ -97,12 +97,22 @@ module mh_dtd_sva #(
   wire         [    TrackW-1:0] record_track;
   logic                         settled;
 
+  // Smallest TRACK among all records since the channel's last clearing pass,
+  // valid for the channels whose bit of fine_track_none is clear
+  reg          [    TrackW-1:0] fine_track     [Channels];
+  reg          [  Channels-1:0] fine_track_none;
+  wire         [    TrackW-1:0] record_fine_track;
+  logic        [    TrackW-1:0] taken_fine_track;
+  logic                         fine_settled;
+
   // Adapting records since the channel's last clearing pass, echo-path change
   // or divergence, which bound the samples without an ERLE rise, and the
-  // smallest FINE_STEP.TIME among them
+  // smallest FINE_STEP.TIME among all records since then, valid for the
+  // channels whose bit of time_none is clear
   int unsigned                  flat_count     [Channels];
-  reg          [ FineTimeW-1:0] least_time     [Channels];
   reg          [  Channels-1:0] flat_none;
+  reg          [ FineTimeW-1:0] least_time     [Channels];
+  reg          [  Channels-1:0] time_none;
   int unsigned                  record_flat;
   wire         [ FineTimeW-1:0] record_least_time;
   int unsigned                  taken_flat;
@@ -113,6 +123,7 @@ module mh_dtd_sva #(
   logic                         flat_enough;
 
   // Records taken, and the channels they and the events name
+  wire                          record_processed;
   wire                          record_clear;
   wire                          record_adapt;
   wire         [  Channels-1:0] record_onehot;
@@ -221,8 +232,9 @@ module mh_dtd_sva #(
   // Count the adapting records after each clearing pass
   assign record_track = cfg_dtd_ncc[TrackLsb+:TrackW];
 
-  assign record_clear = rec_taken && !rec_missing && (rec_mode == `MH_MODE_CLEAR);
-  assign record_adapt = rec_taken && !rec_missing && (rec_mode == `MH_MODE_ADAPT);
+  assign record_processed = rec_taken && !rec_missing;
+  assign record_clear = record_processed && (rec_mode == `MH_MODE_CLEAR);
+  assign record_adapt = record_processed && (rec_mode == `MH_MODE_ADAPT);
   assign record_onehot = 32'd1 << rec_channel;
   assign taken_onehot = 32'd1 << taken_channel;
   assign record_count = track_none[rec_channel] ? 0 : adapt_count[rec_channel];
@@ -247,30 +259,60 @@ module mh_dtd_sva #(
     settled = taken_count >= (32'd1 << taken_least);
   end
 
+  // Follow the smallest TRACK of every record after each clearing pass
+  // The fine flag uses the configuration of the record that raises it, which
+  // need not adapt, so this minimum takes every record that is not missing.
+  // The peak that confirms double talk moves on tracking samples alone, so
+  // settled keeps to the adapting records.
+  assign record_fine_track = fine_track_none[rec_channel] ? {TrackW{1'b1}} : fine_track[rec_channel];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fine_track_none <= {Channels{1'b1}};
+    end else begin
+      if (record_processed) begin
+        fine_track[rec_channel] <= (record_track < record_fine_track) ? record_track : record_fine_track;
+      end
+      fine_track_none <= (fine_track_none & ~(record_processed ? record_onehot : 32'd0)) | chan_restart |
+          (record_clear ? record_onehot : 32'd0);
+    end
+  end
+
+  always_comb begin
+    taken_fine_track = fine_track_none[taken_channel] ? {TrackW{1'b1}} : fine_track[taken_channel];
+    fine_settled = taken_count >= (32'd1 << taken_fine_track);
+  end
+
   // Count the adapting records after each restart of the ERLE level
   // The events of a record pulse after its flags are written, so a count
-  // restarted by an event never holds the record that declared it.
+  // restarted by an event never holds the record that declared it. TIME is
+  // taken from every record that is not missing, like TRACK above.
   assign record_time = cfg_fine_step[FineTimeLsb+:FineTimeW];
 
   assign record_flat = flat_none[rec_channel] ? 0 : flat_count[rec_channel];
-  assign record_least_time = flat_none[rec_channel] ? {FineTimeW{1'b1}} : least_time[rec_channel];
+  assign record_least_time = time_none[rec_channel] ? {FineTimeW{1'b1}} : least_time[rec_channel];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       flat_none <= {Channels{1'b1}};
+      time_none <= {Channels{1'b1}};
     end else begin
       if (record_adapt) begin
         flat_count[rec_channel] <= record_flat + 1;
+      end
+      if (record_processed) begin
         least_time[rec_channel] <= (record_time < record_least_time) ? record_time : record_least_time;
       end
       flat_none <= (flat_none & ~(record_adapt ? record_onehot : 32'd0)) | chan_restart |
+          (record_clear ? record_onehot : 32'd0) | ((dtd_epc || dtd_diverge) ? taken_onehot : 32'd0);
+      time_none <= (time_none & ~(record_processed ? record_onehot : 32'd0)) | chan_restart |
           (record_clear ? record_onehot : 32'd0) | ((dtd_epc || dtd_diverge) ? taken_onehot : 32'd0);
     end
   end
 
   always_comb begin
     taken_flat = flat_none[taken_channel] ? 0 : flat_count[taken_channel];
-    taken_least_time = flat_none[taken_channel] ? {FineTimeW{1'b1}} : least_time[taken_channel];
+    taken_least_time = time_none[taken_channel] ? {FineTimeW{1'b1}} : least_time[taken_channel];
     flat_enough = taken_flat >= taken_least_time;
   end
 
@@ -399,7 +441,7 @@ module mh_dtd_sva #(
       (fine_rise == (32'd1 << taken_channel))));
 
   a_fine_rise_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) (fine_rise != 32'd0) |-> settled);
+  assert property (@(posedge clk) disable iff (!rst_n) (fine_rise != 32'd0) |-> fine_settled);
 
   a_fine_rise_flat :
   assert property (@(posedge clk) disable iff (!rst_n) (fine_rise != 32'd0) |-> flat_enough);
