@@ -419,7 +419,7 @@ In mode ADAPT::
 In mode CLEAR and HOLD_ZERO ``h'_l = 0``; in HOLD ``h'_l = h_l``. Then::
 
     p_l  = h'_l * x(n-l)                   exact, 40-bit
-    q_l  = (|p_l| >> 23) * |x(n-l)|        exact, unsigned
+    q_l  = (|p_l| * |x(n-l)|) >> 23        exact, unsigned
 
 The two products of cycle t (taps 2t and 2t+1) are added together and then into
 the accumulator, which starts at zero and saturates at every step::

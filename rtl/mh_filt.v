@@ -118,8 +118,10 @@ module mh_filt #(
   wire [CoefW-1:0] coef_abs1;
   wire [SampleW-1:0] sample_abs0;
   wire [SampleW-1:0] sample_abs1;
-  wire [TapWeightedW-1:0] weighted0;
-  wire [TapWeightedW-1:0] weighted1;
+  wire [TapWeightedW-1:0] weighted_high0;
+  wire [TapWeightedW-1:0] weighted_high1;
+  wire [SampleW-1:0] weighted_low0;
+  wire [SampleW-1:0] weighted_low1;
 
   // Latch the job in cycle J
   always @(posedge clk) begin
@@ -239,7 +241,8 @@ module mh_filt #(
       .product(product0),
       .coef_abs(coef_abs0),
       .sample_abs(sample_abs0),
-      .weighted(weighted0)
+      .weighted_high(weighted_high0),
+      .weighted_low(weighted_low0)
   );
 
   mh_filt_lane u_lane1 (
@@ -256,7 +259,8 @@ module mh_filt #(
       .product(product1),
       .coef_abs(coef_abs1),
       .sample_abs(sample_abs1),
-      .weighted(weighted1)
+      .weighted_high(weighted_high1),
+      .weighted_low(weighted_low1)
   );
 
   // Write back in ADAPT and CLEAR passes
@@ -280,8 +284,10 @@ module mh_filt #(
       .coef_abs1(coef_abs1),
       .sample_abs0(sample_abs0),
       .sample_abs1(sample_abs1),
-      .weighted0(weighted0),
-      .weighted1(weighted1),
+      .weighted_high0(weighted_high0),
+      .weighted_high1(weighted_high1),
+      .weighted_low0(weighted_low0),
+      .weighted_low1(weighted_low1),
       .pass_subframe(pass_subframe_reg),
       .pass_wideband(pass_wideband_reg),
       .pass_rin(pass_rin_reg),

@@ -22,8 +22,10 @@ module mh_filt_acc (
     input wire [           `MH_SAMPLE_W-1:0] sample_abs1,
 
     // Weighted magnitudes, two cycles after the products
-    input wire [2*`MH_SAMPLE_W-1:0] weighted0,
-    input wire [2*`MH_SAMPLE_W-1:0] weighted1,
+    input wire [2*`MH_SAMPLE_W-1:0] weighted_high0,
+    input wire [2*`MH_SAMPLE_W-1:0] weighted_high1,
+    input wire [  `MH_SAMPLE_W-1:0] weighted_low0,
+    input wire [  `MH_SAMPLE_W-1:0] weighted_low1,
 
     // Pass context
     input wire                    pass_subframe,
@@ -135,6 +137,7 @@ module mh_filt_acc (
   wire [RoundedW-1:0] y_wide;
   wire y_in_range;
   wire [SampleW-1:0] y_next;
+  wire [PairWeightedW-1:0] pair_weighted_next;
   wire [WeightedW-1:0] weighted_base;
   wire [WeightedW-1:0] weighted_next;
   wire signed [SampleW:0] error_wide;
@@ -226,8 +229,13 @@ module mh_filt_acc (
     end
   end
 
+  // Add the four partial products of a pair
+  assign pair_weighted_next = {1'b0, weighted_high0} + {1'b0, weighted_high1} +
+      {{(PairWeightedW - SampleW) {1'b0}}, weighted_low0} +
+      {{(PairWeightedW - SampleW) {1'b0}}, weighted_low1};
+
   always @(posedge clk) begin
-    pair_weighted_reg <= {1'b0, weighted0} + {1'b0, weighted1};
+    pair_weighted_reg <= pair_weighted_next;
     y_reg <= y_next;
   end
 

@@ -23,7 +23,8 @@ module mh_filt_lane (
     output wire [`MH_COEF_W+`MH_SAMPLE_W-1:0] product,
     output wire [             `MH_COEF_W-1:0] coef_abs,
     output wire [           `MH_SAMPLE_W-1:0] sample_abs,
-    output wire [         2*`MH_SAMPLE_W-1:0] weighted
+    output wire [         2*`MH_SAMPLE_W-1:0] weighted_high,
+    output wire [           `MH_SAMPLE_W-1:0] weighted_low
 );
 
   localparam integer CoefW = `MH_COEF_W;
@@ -36,6 +37,7 @@ module mh_filt_lane (
   localparam integer GainShift = 16;
   localparam integer CoefFrac = 23;
   localparam integer WeightedW = 2 * SampleW;
+  localparam integer LowProductW = CoefFrac + SampleW;
 
   // Operand delays in cycles
   localparam integer InputDelay = 3;
@@ -58,8 +60,10 @@ module mh_filt_lane (
   reg [CoefW-1:0] coef_abs_reg;
   reg [SampleW-1:0] sample_abs_reg;
   reg [SampleW-1:0] product_high_reg;
+  reg [CoefFrac-1:0] product_low_reg;
   reg [SampleW-1:0] sample_abs_line_reg;
-  reg [WeightedW-1:0] weighted_reg;
+  reg [WeightedW-1:0] weighted_high_reg;
+  reg [SampleW-1:0] weighted_low_reg;
 
   reg [CoefW-1:0] coef_line_reg[0:CoefDelay-1];
   reg [SampleW-1:0] input_line_reg[0:InputDelay-1];
@@ -79,7 +83,8 @@ module mh_filt_lane (
   wire [CoefW-1:0] coef_new_next;
   wire signed [ProductW-1:0] product_next;
   wire [ProductW-1:0] product_magnitude;
-  wire [WeightedW-1:0] weighted_next;
+  wire [WeightedW-1:0] weighted_high_next;
+  wire [LowProductW-1:0] weighted_low_full;
   wire unused_bits;
 
   // Operand delay lines
@@ -136,8 +141,12 @@ module mh_filt_lane (
   assign product_next = $signed(coef_new_reg) * $signed(sample_line_reg[SampleDelay-1]);
 
   // Weight the sample magnitude
+  // |p| is split at bit 23 so that each part gets its own multiplier, and the
+  // accumulator adds the parts. Dropping the low product's bits below 2^23
+  // keeps the sum exact, because the high product has no bits there.
   assign product_magnitude = product_reg[ProductW-1] ? (~product_reg + 1'b1) : product_reg;
-  assign weighted_next = product_high_reg * sample_abs_line_reg;
+  assign weighted_high_next = product_high_reg * sample_abs_line_reg;
+  assign weighted_low_full = product_low_reg * sample_abs_line_reg;
 
   // Update pipeline
   always @(posedge clk) begin
@@ -156,8 +165,10 @@ module mh_filt_lane (
     sample_abs_reg <= sample_line_reg[SampleDelay-1][SampleW-1] ?
         (~sample_line_reg[SampleDelay-1] + 1'b1) : sample_line_reg[SampleDelay-1];
     product_high_reg <= product_magnitude[CoefFrac+SampleW-1:CoefFrac];
+    product_low_reg <= product_magnitude[CoefFrac-1:0];
     sample_abs_line_reg <= sample_abs_reg;
-    weighted_reg <= weighted_next;
+    weighted_high_reg <= weighted_high_next;
+    weighted_low_reg <= weighted_low_full[LowProductW-1:CoefFrac];
   end
 
   // Drop the bits below each shift and the top bit of |p|, which never exceeds 2^38
@@ -166,13 +177,14 @@ module mh_filt_lane (
     scaled_full[GainShift-1:0],
     coef_sum[0],
     product_magnitude[ProductW-1],
-    product_magnitude[CoefFrac-1:0]
+    weighted_low_full[CoefFrac-1:0]
   };
 
   assign coef_new = coef_new_reg;
   assign product = product_reg;
   assign coef_abs = coef_abs_reg;
   assign sample_abs = sample_abs_reg;
-  assign weighted = weighted_reg;
+  assign weighted_high = weighted_high_reg;
+  assign weighted_low = weighted_low_reg;
 
 endmodule

@@ -280,8 +280,13 @@ module mh_norm #(
       restart_seen_reg <= 1'b0;
     end else if (take) begin
       restart_seen_reg <= chan_restart[rec_channel];
+      // A strobe is accepted only after the last step_done of the frame, and
+      // the restart pulse follows the accept by one cycle, so the step unit is
+      // never busy when a restart arrives.
+      // verilator coverage_off
     end else if (step_busy && chan_restart[channel_reg]) begin
       restart_seen_reg <= 1'b1;
+      // verilator coverage_on
     end
   end
 

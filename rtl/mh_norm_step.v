@@ -408,8 +408,14 @@ module mh_norm_step #(
     end
     if (step_reg == StepMuKb) begin
       far_active_reg <= (energy_scaled >= {{(EnergyW - WideW) {1'b0}}, floor_reg});
-      power_reg <= (energy_scaled[EnergyW-1:PowerW] != {(EnergyW - PowerW) {1'b0}}) ?
-          {PowerW{1'b1}} : energy_scaled[PowerW-1:0];
+      power_reg <= energy_scaled[PowerW-1:0];
+      // E(n) sums at most L squares of at most 2^30, so E >> lg stays below
+      // 2^31 and this clamp cannot fire.
+      // verilator coverage_off
+      if (energy_scaled[EnergyW-1:PowerW] != {(EnergyW - PowerW) {1'b0}}) begin
+        power_reg <= {PowerW{1'b1}};
+      end
+      // verilator coverage_on
     end
   end
 
