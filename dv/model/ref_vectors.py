@@ -368,7 +368,7 @@ class Channel:
                 acc = sat(acc + pair, 48)
                 pair = 0
             n1 += abs(hn)
-            q += (abs(p) >> 23) * abs(xs[l])
+            q += (abs(p) * abs(xs[l])) >> 23
             mx = max(mx, abs(xs[l]))
         y = sat((acc + (1 << 22)) >> 23, 16)
         e = sat(d - y, 16)

@@ -448,7 +448,7 @@ package mh_ref_pkg;
 
         l1 += (h_new < 0) ? -longint'(h_new) : longint'(h_new);
         magnitude = (sample < 0) ? -sample : sample;
-        weighted += ((product < 0 ? -product : product) >> ProductShift) * magnitude;
+        weighted += ((product < 0 ? -product : product) * magnitude) >> ProductShift;
         if (magnitude > max_abs) max_abs = magnitude;
       end
 

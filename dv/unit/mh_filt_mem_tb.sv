@@ -427,7 +427,7 @@ module mh_filt_mem_tb #(
       // Products, sums and the pair accumulator
       product = updated * x;
       l1 += magnitude(updated);
-      weighted += (magnitude(product) >> 23) * magnitude(x);
+      weighted += (magnitude(product) * magnitude(x)) >> 23;
       if (magnitude(x) > max_abs) max_abs = magnitude(x);
       if (l % 2 == 0) begin
         product_even = product;
