@@ -6,6 +6,7 @@ package mh_ref_nlp_pkg;
   localparam int PhaseFrames = 80;
   localparam int Unity = 65536;
   localparam int FreshQuiet = 128;
+  localparam longint unsigned SilentLevel = 64'd1 << 10;
   localparam longint unsigned LfsrTaps = 64'h8020_0003;
   localparam longint unsigned PowerMask = (64'd1 << 43) - 1;
   localparam int PowerFraction = 6;
@@ -389,6 +390,7 @@ package mh_ref_nlp_pkg;
       bit on;
       bit gate;
       bit fq;
+      bit seed;
       bit q;
       longint e;
       longint d;
@@ -426,8 +428,9 @@ package mh_ref_nlp_pkg;
         ps = ps - (ps >> 6) + (square << PowerFraction);
         quiet = in.far ? 0 : ((quiet < 65535) ? quiet + 1 : 65535);
         fq = quiet >= taps;
-        q = fq && (seen < FreshQuiet || ps <= (bg << QualifyShift));
-        if (fq && seen < FreshQuiet) begin
+        seed = seen < FreshQuiet;
+        q = fq && (seed || ps <= (bg << QualifyShift));
+        if (fq && seed) begin
           bg = ps;
         end else if (q) begin
           difference = longint'(ps) - longint'(bg);
@@ -436,7 +439,10 @@ package mh_ref_nlp_pkg;
           bg = bg + (bg >> 12) + 1;
         end
         bg = bg & PowerMask;
-        if (fq) seen = (seen < 255) ? seen + 1 : 255;
+
+        // Hold seen at zero below the silence floor, so that a background that follows digital
+        // silence is seeded from ps as after a restart.
+        if (fq) seen = (bg < SilentLevel) ? 0 : (seen < 255) ? seen + 1 : 255;
         if (q) begin
           block[0] += e * e;
           for (int k = 1; k <= Order; k++) if (hq[k]) block[k] += e * longint'(he[k]);

@@ -805,8 +805,8 @@ module mh_nlp_tb #(
     if (chance(4)) plan.in.far = !plan.in.far;
 
     // Put an e(n) of about 30 times the background's rms at the 129th far-quiet sample after a
-    // restart, the first one in which bg no longer follows ps. It must not qualify, so bg
-    // hardly moves, and ps is back under the bound within about 40 samples.
+    // restart or a silence, the first one in which bg no longer follows ps. It must not qualify,
+    // so bg hardly moves, and ps is back under the bound within about 40 samples.
     impulse = 1'b0;
     if (model[channel].fresh || model[channel].seen < FreshQuiet) stepped[channel] = 1'b0;
     if (!model[channel].fresh && model[channel].seen == FreshQuiet && !stepped[channel] &&
