@@ -75,8 +75,9 @@ Parameter sets
      - 8
      - 4
      - 2
-     - 2,500
-     - Smallest legal size (credit and tail overrun)
+     - 2,500 (1,500 in ``cng_after_silence``)
+     - Smallest legal size (credit and tail overrun), comfort noise after
+       digital silence
    * - erle
      - 4
      - 1024
@@ -102,6 +103,8 @@ The comfort-noise level runs on the same set, because the full 64 ms tail sets
 how long the far end must be quiet before the background is taken. The other
 processor tests run on the mid set, where the short tail converges in tens of
 milliseconds and the far end counts as quiet 4 ms after it stops.
+``cng_after_silence`` needs 3 s of channel time, so it runs on the small set,
+where the far end counts as quiet within 1 ms.
 
 The odd set has five channels, an odd slot offset and an odd slot pitch, so
 that no channel field, bitmap or slot can rely on a power of two. TUSER channel
@@ -749,6 +752,19 @@ Tests
        the frame after the restart. Further far-end speech leaves both gates
        open on records that would have gated with a fit, and ``CNG_FIT`` reads
        one again from the frame after the next fit is first used
+   * - ``cng_after_silence``
+     - small
+     - Comfort-noise level target for a background that appears after digital
+       silence. A narrowband and a wideband channel are enabled at one strobe
+       with ``CH_NLP_ENABLE`` set and every other register at its reset value.
+       The far end sends white noise at -15 dBm0 for 0.2 s of every 0.5 s,
+       and Sin carries its echo at an ERL of 6 dB. For the first 1.0 s Sin
+       carries nothing else, so it holds exact zeros whenever no echo is
+       present, and from then on it carries the echo plus white noise at
+       -45 dBm0. The two powers are taken as in ``cng_level`` from 0.5 s after
+       the background appears to the end of the run, 1.5 s later, and must
+       agree within 2 dB. The run fails with fewer than 1,000 samples of
+       comfort noise alone on either channel
 
 Every test runs with seed 1. ``random_traffic`` and ``reset_mid_traffic``
 also run with seeds 2 and 3, and ``strobe_edge_beats``, ``port_errors``,

@@ -19,6 +19,7 @@ package mh_tb_nlp_tests_pkg;
   localparam int MinNoiseSamples = 1000;
   localparam int WeightUnity = 65536;
   localparam int ImpulseLength = 4096;
+  localparam real FullScaleSineDbm0 = 3.14;
 
   // Follows every Sout beat with the model's processor state and the plant's sample
   class mh_tb_cng_observer extends mh_tb_observer;
@@ -1149,6 +1150,88 @@ package mh_tb_nlp_tests_pkg;
     endtask
   endclass
 
+  // Background that appears after digital silence on Sin, at 2 channels of 8 taps
+  class mh_tb_test_cng_after_silence extends mh_tb_nlp_test;
+    localparam real FarDbm0 = -15.0;
+    localparam real BackgroundDbm0 = -45.0;
+    localparam real ErlDb = 6.0;
+    localparam int SettleFrames = 4000;
+
+    int silence;
+
+    function new();
+      super.new("cng_after_silence");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      silence = plusarg_int("SILENCE", 8000);
+      frames = plusarg_int("FRAMES", 12000);
+      set_watchdog(silence + SettleFrames + frames + 8);
+    endfunction
+
+    function real to_dbm0(real level_db);
+      if (level_db <= -999.0) return level_db;
+      return level_db - 10.0 * $log10(FullScale * FullScale / 2.0) + FullScaleSineDbm0;
+    endfunction
+
+    virtual task run();
+      mh_plant_channel plant;
+      mh_ref_nlp nlp;
+
+      if (!require_sizes(2, 8, 4, 2)) return;
+      wait_reset_done();
+
+      // Set up channel 0 narrowband and channel 1 wideband, far end on 0.2 s in every 0.5 s
+      fit_period(32'h03, 32'h02);
+      for (int c = 0; c < 2; c++) begin
+        use_plant(c, FarSpurts, FarDbm0 - FullScaleSineDbm0, ErlDb, 0.25, c == 1,
+                  FarDbm0 - BackgroundDbm0);
+        plant = plant_of(c);
+        if (plant == null) return;
+        plant.channel_cfg.noise_kind = NoiseWhite;
+        set_spurts(c, 0.2, 0.2, 0.3, 0.3);
+      end
+
+      // Silence the background, so that Sin carries exact zeros outside the echo
+      for (int c = 0; c < 2; c++) plant_of(c).noise_rms = 0.0;
+      observe();
+      set_channels(32'h03, 32'h02, 0, 0);
+      write_check(`MH_REG_CH_NLP_ENABLE, 32'h03);
+      start_run();
+      run_frames(silence, "digital silence");
+      check_quiet("silence");
+
+      // Switch the background on
+      for (int c = 0; c < 2; c++) begin
+        plant = plant_of(c);
+        plant.noise_rms = plant.far_rms * (10.0 ** ((BackgroundDbm0 - FarDbm0) / 20.0));
+        nlp = model_of(c);
+        note($sformatf("channel %0d: background on at %.1f dBm0, model bg %0d, seen %0d",
+                       c, BackgroundDbm0, nlp.bg, nlp.seen));
+      end
+      run_frames(SettleFrames, "background settling");
+
+      // Measure to the end
+      for (int c = 0; c < 2; c++) begin
+        nlp = model_of(c);
+        note($sformatf("channel %0d: measuring from here, model bg %0d, seen %0d, installs %0d",
+                       c, nlp.bg, nlp.seen, nlp.installs));
+      end
+      cng.measuring = 1'b1;
+      run_frames(frames, "measuring");
+      check_quiet("end");
+
+      for (int c = 0; c < 2; c++) begin
+        report_refits(c);
+        note($sformatf("channel %0d: background %.2f dBm0, comfort noise %.2f dBm0", c,
+                       to_dbm0(cng.background_db(c)), to_dbm0(cng.noise_db(c))));
+        check_noise(c, (c == 0) ? "narrowband after silence" : "wideband after silence",
+                    CngLevelTarget, 1'b0);
+      end
+    endtask
+  endclass
+
   function automatic mh_tb_test mh_tb_create_nlp_test(string name);
     case (name)
       "cng_level": begin
@@ -1183,6 +1266,11 @@ package mh_tb_nlp_tests_pkg;
       end
       "cng_refit_phase": begin
         mh_tb_test_cng_refit_phase test;
+        test = new();
+        return test;
+      end
+      "cng_after_silence": begin
+        mh_tb_test_cng_after_silence test;
         test = new();
         return test;
       end
