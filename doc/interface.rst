@@ -1157,7 +1157,8 @@ The processor keeps, per channel:
      - Background level, in the units of ``ps``
    * - ``seen``
      - 8-bit unsigned
-     - Far-quiet samples since the restart, saturating at 255
+     - Far-quiet samples since the restart or since ``bg`` was last below
+       2^10, saturating at 255
    * - ``quiet``
      - 16-bit unsigned
      - Consecutive samples with the far end inactive, saturating
@@ -1209,11 +1210,12 @@ The processor handles each record in this order::
         ps    = leak(ps, e*e << 6, 6)
         quiet = 0 if far, else min(quiet + 1, 65535)
         fq    = quiet >= L
-        q     = fq and (seen < 128 or ps <= 8*bg)
-        if fq and seen < 128:   bg = ps
-        elif q:                 bg = bg + ((ps - bg) >>> SMOOTH)
-        elif fq:                bg = bg + (bg >> 12) + 1
-        if fq:                  seen = min(seen + 1, 255)
+        seed  = seen < 128
+        q     = fq and (seed or ps <= 8*bg)
+        if fq and seed:     bg = ps
+        elif q:             bg = bg + ((ps - bg) >>> SMOOTH)
+        elif fq:            bg = bg + (bg >> 12) + 1
+        if fq:              seen = 0 if bg < 2^10, else min(seen + 1, 255)
         if q:
             R[0] = R[0] + e*e
             R[k] = R[k] + e*he[k]     for k = 1 .. 6 with hq[k] = 1
@@ -1298,6 +1300,22 @@ The bound is wide because ``ps`` averages only 64 samples. Over a strongly
 low-pass background (a pole at 0.99) it often exceeds twice its mean, and a
 bound at 3 dB would reject about 30% of such samples and hold ``bg`` 2 to
 3.6 dB low.
+
+A far-quiet sample that leaves ``bg`` below 2^10 sets ``seen`` to zero. The
+test uses ``bg`` after its update in the same record. Such a level is a mean
+power of e below a quarter of a squared unit, which in practice only digital
+silence gives (an idle or muted codec). A background that appears after
+digital silence is therefore followed directly for its first 128 far-quiet
+samples (16 ms narrowband, 8 ms wideband), as after a restart, and every
+block that closes after them hands that level to the refit. If the channel has
+had only digital silence since its restart, ``shaped`` is still clear, and the
+first block with enough qualifying samples and R[0] > 0 starts ``B`` and ``S``
+from the new background. Otherwise ``B`` moves toward it with its time
+constant of 4 qualifying blocks.
+
+Near-end speech that follows digital silence seeds ``bg`` at the speech level
+in the same way. Once the speech stops, ``ps`` falls below ``bg``, which always
+qualifies, and ``bg`` falls back to the background with the shift SMOOTH.
 
 Refit
 ~~~~~

@@ -74,6 +74,7 @@ module mh_nlp_path #(
   localparam integer PowerShift = 6;
   localparam integer LeakShift = 6;
   localparam integer RiseShift = 12;
+  localparam integer SilenceW = 10;
   localparam integer DiffW = PowerW + 1;
   localparam integer QualifyShift = 3;
   localparam integer ExcShift = 16;
@@ -145,6 +146,7 @@ module mh_nlp_path #(
   localparam [StepW-1:0] CalcQualify = 3;
   localparam [StepW-1:0] CalcFeedFirst = 4;
   localparam [StepW-1:0] CalcBackground = 5;
+  localparam [StepW-1:0] CalcSeen = 6;
   localparam [StepW-1:0] CalcFeedLast = 9;
   localparam [StepW-1:0] CalcRound = 10;
   localparam [StepW-1:0] CalcAcfFirst = 10;
@@ -380,7 +382,15 @@ module mh_nlp_path #(
       end else if (fq_reg) begin
         bg_reg <= bg_reg + (bg_reg >> RiseShift) + 1'b1;
       end
-      if (fq_reg && (seen_reg != SeenMax)) begin
+    end
+
+    // Count far-quiet samples above digital silence
+    // Take the count one step after the background update, so that the zero
+    // test reads the new bg from its register rather than from the adder.
+    if (calc_valid && (step == CalcSeen) && fq_reg) begin
+      if (bg_reg[PowerW-1:SilenceW] == {(PowerW - SilenceW) {1'b0}}) begin
+        seen_reg <= {SeenW{1'b0}};
+      end else if (seen_reg != SeenMax) begin
         seen_reg <= seen_reg + 1'b1;
       end
     end
