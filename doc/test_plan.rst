@@ -764,7 +764,9 @@ Tests
        -45 dBm0. The two powers are taken as in ``cng_level`` from 0.5 s after
        the background appears to the end of the run, 1.5 s later, and must
        agree within 2 dB. The run fails with fewer than 1,000 samples of
-       comfort noise alone on either channel
+       comfort noise alone on either channel. With seed 1 the levels differ
+       by +0.02 dB over 4,428 narrowband samples and +0.03 dB over 9,239
+       wideband samples
 
 Every test runs with seed 1. ``random_traffic`` and ``reset_mid_traffic``
 also run with seeds 2 and 3, and ``strobe_edge_beats``, ``port_errors``,
