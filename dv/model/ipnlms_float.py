@@ -17,6 +17,8 @@ WINDOW_MS = 10
 TOLERANCE_DB = 1.0
 COEF_SCALE = 2.0**23
 REGISTER_SCALE = 65536.0
+SAMPLE_MIN = -32768.0
+SAMPLE_MAX = 32767.0
 
 HEADER = re.compile(
     r"#\s*channel\s+(\d+)\s+wideband\s+(\d+)\s+taps\s+(\d+)\s+mu\s+(\d+)\s+ka\s+(\d+)"
@@ -78,7 +80,7 @@ def read_dump(path):
 
 
 def run_ipnlms(dump):
-    """Return the float error with the dump's pass modes and steps."""
+    """Return the float error as Sout would carry it, with the dump's pass modes and steps."""
     taps = dump["taps"]
     x = dump["x"]
     d = dump["d"]
@@ -92,7 +94,7 @@ def run_ipnlms(dump):
     # History is empty at the first sample of the dump
     padded = np.concatenate((np.zeros(taps), x))
     h = np.zeros(taps)
-    error = np.zeros(len(x))
+    output = np.zeros(len(x))
     previous_error = 0.0
     previous_step = 0.0
 
@@ -110,11 +112,14 @@ def run_ipnlms(dump):
             h[:] = 0.0
 
         estimate = 0.0 if mode[n] in (MODE_CLEAR, MODE_HOLD_ZERO) else np.dot(h, current)
-        error[n] = d[n] - estimate
-        previous_error = error[n]
+        previous_error = d[n] - estimate
         previous_step = step[n]
 
-    return error
+        # Round the output to a whole sample. The update above keeps the unrounded error.
+        rounded = min(max(np.floor(estimate + 0.5), SAMPLE_MIN), SAMPLE_MAX)
+        output[n] = min(max(d[n] - rounded, SAMPLE_MIN), SAMPLE_MAX)
+
+    return output
 
 
 def step_counts(dump):
@@ -148,11 +153,11 @@ def check_channel(path, args):
     print(f"channel {channel}: {len(dump['x'])} samples, {dump['taps']} taps, running float IPNLMS",
           flush=True)
     print(f"channel {channel}: steps of the adapting passes {step_counts(dump)}", flush=True)
-    float_error = run_ipnlms(dump)
+    float_output = run_ipnlms(dump)
 
     echo_power = window_sums(dump["echo"] ** 2, length)[:count]
     fixed_power = window_sums((dump["e"] - dump["noise"]) ** 2, length)[:count]
-    float_power = window_sums((float_error - dump["noise"]) ** 2, length)[:count]
+    float_power = window_sums((float_output - dump["noise"]) ** 2, length)[:count]
     fixed_erle = erle_db(echo_power, fixed_power)
     float_erle = erle_db(echo_power, float_power)
 
@@ -193,7 +198,7 @@ def check_channel(path, args):
     print(f"channel {channel} {verdict}: {compared} of {count} windows compared, "
           f"max diff {worst:.2f} dB at window {worst_window}, last window {final}{note}",
           flush=True)
-    return verdict == "PASS"
+    return verdict == "PASS", worst, compared
 
 
 def main():
@@ -207,9 +212,13 @@ def main():
 
     passed = 0
     failed = 0
+    worst = 0.0
+    compared = 0
     for path in args.dumps:
         try:
-            ok = check_channel(path, args)
+            ok, channel_worst, channel_compared = check_channel(path, args)
+            worst = max(worst, channel_worst)
+            compared += channel_compared
         except (DumpError, OSError, ValueError) as error:
             print(f"{path}: cannot check: {error}", flush=True)
             ok = False
@@ -218,6 +227,7 @@ def main():
         else:
             failed += 1
 
+    print(f"ipnlms_float: largest difference {worst:.2f} dB over {compared} compared windows")
     print(f"ipnlms_float: {passed} passed, {failed} failed")
     if args.expect and len(args.dumps) != args.expect:
         print(f"ipnlms_float: FAILED, {len(args.dumps)} dumps where {args.expect} are expected")
