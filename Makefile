@@ -65,7 +65,7 @@ CONFIG_nlpwide := -GNUM_CHANNELS=32 -GMAX_TAPS=8
 
 # Tests as name@config, each run with seed 1 unless a seed follows
 TESTS := \
-	slot_2000@ship erle@erle pulse_far_end@erle \
+	slot_2000@ship erle@erle erle_low@erle:3 pulse_far_end@erle \
 	selftest@model \
 	filt_mem@unit filt_mem@unitsmall refit@unitrefit refit@unitrefit:2 \
 	nlp@nlp nlp@nlp:2 nlp@nlpwide cng_level_low@nlpwide \
@@ -85,8 +85,9 @@ TESTS := \
 	basic@odd random_traffic@odd reset_mid_traffic@odd mode_mix@odd \
 	basic@ship mode_switch_all@ship frame_load_wb@ship
 
-# Dumps that the float checks must find: four ERLE channels and one refit file per nlp run
+# Dumps that the float checks must find: four channels of each ERLE run and one refit file per nlp run
 ERLE_DUMPS := $(if $(filter erle@erle,$(TESTS)),4,0)
+ERLE_LOW_DUMPS := $(if $(filter erle_low@erle%,$(TESTS)),4,0)
 REFIT_DUMPS := $(words $(filter nlp@%,$(TESTS)))
 
 # Tests that fail for a reason given in the README's known issues
@@ -187,8 +188,9 @@ COV_PLAIN := slot_2000@ship
 # Long tests that run with their cover points alone under COVERAGE=1
 # Every line and branch point that they reach is reached by the other runs too, as the
 # test plan shows. dtd_epc and nlp_reversal keep their line data, and dtd_epc reaches a
-# branch that the other runs with line data miss.
-COV_USER := erle@erle pulse_far_end@erle cng_level@erle dtd_fresh_delay@erle \
+# branch that the other runs with line data miss. erle_low repeats erle at a lower level
+# and joined without that check.
+COV_USER := erle@erle erle_low@erle:3 pulse_far_end@erle cng_level@erle dtd_fresh_delay@erle \
 	nlp_gating@mid cng_tone_background@mid clear_while_frozen@mid dtd_fine@mid \
 	tone_detect@mid tone_reject@mid tone_release@mid tone_threshold@mid
 
@@ -250,11 +252,13 @@ test:
 	while [ ! -e $(RUN_BUILD)/logs/.head_built ]; do sleep 5; done; \
 	$(if $(REST_LOGS),$(call RUN_MAKE,$(RUN_BUILD)) $(REST_LOGS) || true;) \
 	wait
-	@$(PYTHON) dv/model/ipnlms_float.py --summary --expect $(ERLE_DUMPS) $(RUN_BUILD)/dump/erle_*.txt > $(RUN_BUILD)/logs/ipnlms_float.log 2>&1; \
+	@$(PYTHON) dv/model/ipnlms_float.py --summary --expect $(ERLE_DUMPS) $(RUN_BUILD)/dump/erle_ch*.txt > $(RUN_BUILD)/logs/ipnlms_float.log 2>&1; \
 		echo "EXIT $$?" >> $(RUN_BUILD)/logs/ipnlms_float.log
+	@$(PYTHON) dv/model/ipnlms_float.py --summary --expect $(ERLE_LOW_DUMPS) $(RUN_BUILD)/dump/erle_low_ch*.txt > $(RUN_BUILD)/logs/ipnlms_float_low.log 2>&1; \
+		echo "EXIT $$?" >> $(RUN_BUILD)/logs/ipnlms_float_low.log
 	@$(PYTHON) dv/model/cng_check.py --expect $(REFIT_DUMPS) $(RUN_BUILD)/dump/nlp_refit_*.txt > $(RUN_BUILD)/logs/cng_check.log 2>&1; \
 		echo "EXIT $$?" >> $(RUN_BUILD)/logs/cng_check.log
-	@KNOWN_FAIL="$(KNOWN_FAIL)" scripts/summarize.sh $(RUN_BUILD)/logs $(TESTS) ipnlms_float cng_check
+	@KNOWN_FAIL="$(KNOWN_FAIL)" scripts/summarize.sh $(RUN_BUILD)/logs $(TESTS) ipnlms_float ipnlms_float_low cng_check
 
 # Measure line, branch and cover-point coverage over the test list
 # The runs of `make test COVERAGE=1` are reused while their binaries are current,

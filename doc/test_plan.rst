@@ -404,12 +404,20 @@ Tests
      - erle
      - Two narrowband and two wideband channels at ERL 6 and 20 dB, with pure
        delays of 10 to 40 ms and near-end noise 50 dB below the far end, for
-       1.2 s of white noise. Every 10 ms window from 1 s on must reach the 30
-       dB target. The run writes sample dumps for the floating-point IPNLMS,
-       which must agree within 1 dB in every 10 ms window. Each dump line
-       carries the sample's ``mu_eff``, and the float IPNLMS takes its step
-       from there, because the step schedule is a detector decision and not
-       filter arithmetic
+       1.2 s of white noise at -15 dBFS. With a full-scale sine taken as
+       +3.14 dBm0 this is -11.86 dBm0. Every 10 ms window from 1 s on must
+       reach the 30 dB target. The run writes one sample dump per channel for
+       ``ipnlms_float``. Each dump line carries the sample's pass mode and
+       ``mu_eff``, because when and how fast the channel adapts is a detector
+       decision and not filter arithmetic
+   * - ``erle_low``
+     - erle
+     - The ``erle`` measurement at the low end of the far-end range, -25 dBm0
+       (-28.14 dBFS). Channels 0 and 2 are narrowband and 1 and 3 wideband,
+       with pure delays of 40, 10, 25 and 40 ms and ERLs of 6, 20, 12 and 15
+       dB, and near-end noise 50 dB below the far end, for 1.3 s of white
+       noise. Every 10 ms window from 1 s on must reach 30 dB, and
+       ``ipnlms_float_low`` checks the dumps
    * - ``pulse_far_end``
      - erle
      - Pulse trains on a single tap of 0.5 at delays of 5 to 38 ms, at MU 0.5
@@ -656,9 +664,22 @@ Tests
        floating-point prediction error power is at least 1/16 of R[0]
    * - ``ipnlms_float``
      - Python
-     - The floating-point IPNLMS in NumPy and SciPy on the sample dumps of
-       ``erle``, with the window and bound of that row. A window in which no
-       echo has reached Sin yet has no ERLE and is not compared
+     - The floating-point IPNLMS in NumPy and SciPy on the four sample dumps
+       of ``erle``. It normalizes by the true x'Gx + delta of Step scalars in
+       double precision. It adapts on exactly the passes whose dumped mode is
+       ADAPT, with the ``mu_eff`` dumped for the sample before, zeroes its
+       coefficients on a CLEAR pass and takes the estimate as zero on
+       HOLD_ZERO. The dumped modes and steps come from the reference model,
+       which the scoreboard holds to every Sout beat of the block. The update
+       uses the unrounded float error. For the measurement the estimate is
+       rounded half up to a whole sample and saturated, as the block forms
+       the e(n) that Sout carries. Both ERLEs leave out the plant's near-end
+       noise and must agree within 1 dB in every 10 ms window. A window in
+       which no echo has reached Sin yet has no ERLE and is not compared. The
+       check fails when it finds fewer than four dumps
+   * - ``ipnlms_float_low``
+     - Python
+     - The same check on the four sample dumps of ``erle_low``
    * - ``cng_level``
      - erle
      - Comfort-noise level target at ERL 6 dB with far-end spurts and pauses,
@@ -753,12 +774,13 @@ Tests
 Every test runs with seed 1. ``random_traffic`` and ``reset_mid_traffic``
 also run with seeds 2 and 3, and ``strobe_edge_beats``, ``port_errors``,
 ``long_stall``, ``busy_strobe``, ``refit`` and ``nlp`` (on the nlp set) with
-seed 2. A seed is given after the set in the Makefile's test list, as in
-``random_traffic@mid:2``.
+seed 2. ``erle_low`` runs with seed 3 alone, the one of seeds 1 to 6 whose
+plant is most sensitive to the rounding of Q(n). A seed is given after the set
+in the Makefile's test list, as in ``random_traffic@mid:2``.
 
-``cng_check`` and ``ipnlms_float`` are Python checks that ``make test`` runs on
-the dumps once the simulations have finished. They are not in the Makefile's
-test list, but the summary counts them like tests.
+``cng_check``, ``ipnlms_float`` and ``ipnlms_float_low`` are Python checks
+that ``make test`` runs on the dumps once the simulations have finished. They
+are not in the Makefile's test list, but the summary counts them like tests.
 
 Assertions
 ----------
@@ -902,7 +924,10 @@ The check must be repeated when a test or the RTL changes in a way that could
 move a line or branch point into one of these runs alone. Run ``make test
 COVERAGE=1 COV_USER=`` and ``make coverage COV_USER=``, which give every test
 except ``slot_2000`` its line data, and compare the uncovered points that the
-report names with those of a normal run.
+report names with those of a normal run. ``erle_low`` was added to
+``COV_USER`` without this check, because it runs the ``erle`` test with other
+plants at a lower level. A point that only it reached would be reported as
+missed, never as covered.
 
 Lines that no input can reach are excluded in ``dv/coverage/exclusions.vlt``.
 Every exclusion carries its reason there, and a line is excluded only when the

@@ -16,6 +16,7 @@ package mh_tb_tests_pkg;
   localparam int ShippedPitch = 720;
   localparam longint LoadBudget = 34770;
   localparam real ErleTarget = 30.0;
+  localparam real FullScaleSineDbm0 = 3.14;
   localparam real ConvergedErle = 20.0;
   localparam real PulseErleTarget = 20.0;
   localparam real PulseGrowthDb = 6.0;
@@ -3242,30 +3243,37 @@ package mh_tb_tests_pkg;
     endfunction
   endclass
 
-  // ERLE target at a reduced size: four channels, 1.2 s of white noise far end
+  // ERLE target at a reduced size: four channels, 1.2 s of white noise far end at -11.86 dBm0
   class mh_tb_test_erle extends mh_tb_test;
     mh_tb_erle_observer erle;
     string dump_dir;
+    real far_dbfs;
+    real erl[4];
+    real delay[4];
+    bit [31:0] wideband;
+    int run_frames;
 
-    function new();
-      super.new("erle");
+    function new(string name = "erle");
+      super.new(name);
+      far_dbfs = -15.0;
+      erl = '{6.0, 20.0, 6.0, 20.0};
+      delay = '{10.0, 40.0, 40.0, 25.0};
+      wideband = 32'h0C;
+      run_frames = 9600;
     endfunction
 
     virtual function void configure();
       super.configure();
-      frames = plusarg_int("FRAMES", 9600);
+      frames = plusarg_int("FRAMES", run_frames);
       set_watchdog(frames + 4);
     endfunction
 
     virtual task run();
       bit [31:0] enable;
-      bit [31:0] wideband;
       bit [31:0] mu;
       bit [31:0] ka;
       bit [31:0] delta;
       bit [31:0] eps;
-      real erl[4];
-      real delay[4];
       int first_window;
       real worst;
       real mean_erle;
@@ -3277,14 +3285,13 @@ package mh_tb_tests_pkg;
       if (!require_sizes(4, 1024, 64, 16)) return;
       wait_reset_done();
 
-      // Channels 0 and 1 narrowband, 2 and 3 wideband
-      erl = '{6.0, 20.0, 6.0, 20.0};
-      delay = '{10.0, 40.0, 40.0, 25.0};
+      // Start four channels on their plants
       enable = 32'h0F;
-      wideband = 32'h0C;
       fit_period(enable, wideband);
+      note($sformatf("white far end at %.2f dBm0 (%.2f dBFS), near-end noise 50 dB below it",
+                     far_dbfs + FullScaleSineDbm0, far_dbfs));
       for (int c = 0; c < 4; c++)
-        use_plant(c, FarWhite, -15.0, erl[c], delay[c], wideband[c], 50.0);
+        use_plant(c, FarWhite, far_dbfs, erl[c], delay[c], wideband[c], 50.0);
       env.traffic.keep_samples = 1'b1;
       erle = new(env.traffic, env.log);
       env.frame.observer = erle;
@@ -3299,7 +3306,7 @@ package mh_tb_tests_pkg;
       dumping = $value$plusargs("DUMPDIR=%s", dump_dir);
       for (int c = 0; c < 4; c++) begin
         if (dumping) begin
-          erle.fd[c] = $fopen($sformatf("%s/erle_ch%0d.txt", dump_dir, c), "w");
+          erle.fd[c] = $fopen($sformatf("%s/%s_ch%0d.txt", dump_dir, name, c), "w");
           if (erle.fd[c] == 0) fail($sformatf("cannot open the dump in %s", dump_dir));
           else begin
             $fdisplay(
@@ -3364,6 +3371,18 @@ package mh_tb_tests_pkg;
               "channel %0d ERLE %.1f dB below %.0f dB after 1 s", c, worst, ErleTarget));
       end
     endtask
+  endclass
+
+  // ERLE target at the low end of the far-end range, -25 dBm0, for 1.3 s
+  class mh_tb_test_erle_low extends mh_tb_test_erle;
+    function new();
+      super.new("erle_low");
+      far_dbfs = -25.0 - FullScaleSineDbm0;
+      erl = '{6.0, 20.0, 12.0, 15.0};
+      delay = '{40.0, 10.0, 25.0, 40.0};
+      wideband = 32'h0A;
+      run_frames = 10400;
+    endfunction
   endclass
 
   // ERLE windows with their energies, the largest |e| and clipped Sin samples
@@ -4873,6 +4892,11 @@ package mh_tb_tests_pkg;
       end
       "erle": begin
         mh_tb_test_erle test;
+        test = new();
+        return test;
+      end
+      "erle_low": begin
+        mh_tb_test_erle_low test;
         test = new();
         return test;
       end
