@@ -455,3 +455,62 @@ and the refit, and with them every case is within -1.23 to +1.33 dB (seed 1).
        takes the gain from ``B``.
      - ``cng_level_low``, ``refit`` and ``cng_check`` (the chain of ``B``
        across refits)
+
+Background after silence, x'Gx precision and unit budgets
+---------------------------------------------------------
+
+These faults were found after the block had been laid out. The first two
+changed the specified arithmetic, the third the layout constraints and the
+fourth a bound checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - A channel whose Sin is digitally silent for its first 128 far-quiet
+       samples keeps ``bg`` at zero. No later sample qualifies against a zero
+       ``bg``, which then rises by about 1/4096 per far-quiet sample, so a
+       background of -45 dBm0 that appears after 1 s of silence played as
+       silence for 11 s narrowband and 6 s wideband.
+     - Serious
+     - A far-quiet sample that leaves ``bg`` below 2^10 sets ``seen`` to
+       zero, so a background after digital silence is taken from ``ps`` for
+       its first 128 far-quiet samples, as after a restart.
+     - ``cng_after_silence`` (within 2 dB from 0.5 s after the background
+       appears), ``nlp``
+   * - B2
+     - ``q_l`` dropped the fraction of ``|h_l x(n-l)|`` before the second
+       product, so every tap with ``|h_l x(n-l)|`` below one sample unit
+       added nothing to Q(n). At a white far end of -25 dBm0 the fixed-point
+       ERLE lagged the floating-point IPNLMS by up to 1.22 dB in a 10 ms
+       window during convergence.
+     - Serious
+     - ``q_l = (|p_l| * |x(n-l)|) >> 23``, formed by two partial products in
+       the existing weighting stage, so the record keeps its cycle.
+     - ``erle_low`` and ``ipnlms_float`` at -25 dBm0, ``erle`` at -15 dBFS,
+       ``filt_mem``
+   * - B3
+     - The unit runs excluded every path from a unit input to a unit output.
+       Besides ``rec_ready`` to ``rec_taken`` in ``mh_filt``, that removed the
+       idle flags through ``mh_norm``, ``nlp_busy`` through ``mh_frame``, and
+       the active channel configuration through ``mh_frame`` and ``mh_tone``,
+       which were then timed only before placement by ``make synth``.
+     - Serious
+     - Each feed-through port has its own arrival time, split along its
+       chain, and no path is excluded.
+     - ``make pnr`` of every unit at both corners
+   * - B4
+     - ``a_fine_rise_flat`` and ``a_fine_rise_settled`` took the smallest
+       FINE_STEP.TIME and TRACK from adapting records only. A legal write of
+       either field followed by a record that does not adapt raised the fine
+       flag as specified, and the checker stopped the run.
+     - Minor
+     - The bounds take the configuration of every record that is not
+       missing. The counts stay on adapting records.
+     - ``dtd_fine_config``
