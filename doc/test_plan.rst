@@ -575,9 +575,9 @@ Tests
    * - ``dtd_boundary``
      - mid
      - A step of zero keeps y at zero, so with TRAINED and TRACK at zero every
-       Geigel hit on a tracked channel is confirmed. Hits at |d| = M/2
+       Geigel hit on a tracked channel is confirmed. Hits at ``|d|`` = M/2
        exactly (THETA 0.5) and one step below it, of both signs, with d and x
-       at -32768 so that |d| and M are 2^15, and a full-scale far-end sample
+       at -32768 so that ``|d|`` and M are 2^15, and a full-scale far-end sample
        that is in M at the last tap of the window and out of it one sample
        later. HANGOVER of 3, 0, 1 and 65,535, with a hit in the last
        hangover sample and one right after a run, and a far end that falls
@@ -609,10 +609,11 @@ Tests
        ramps, fades, missing samples, restarts, resets inside a record or
        refit, and refits that fit, fall back to a flat filter or are skipped.
        Blocks are folded into a channel's average, start a new one after a
-       restart, and a silent block after a background is refit from the
-       average. Sout within 180 cycles of ``rec_taken``, ``nlp_idle`` again
-       within 200, and ``nlp_busy`` high from the cycle after ``rec_taken`` and
-       low within 200 cycles of the last record. While the step computation
+       restart, and a silent block after a background on a restarted
+       channel is refit from the average. Sout within 180 cycles of
+       ``rec_taken``, ``nlp_idle`` again within 200, and ``nlp_busy`` high
+       from the cycle after ``rec_taken`` and low within 200 cycles of the
+       last record. While the step computation
        holds the reciprocal for two single cycles per record, a refit with no
        record after it ends within 254 cycles of its closing record, and within
        1,000 under random reciprocal stalls. It also writes every refit with

@@ -1119,17 +1119,23 @@ module mh_nlp_tb #(
     phase_traffic("default settings again", 100 * scale, 8, 0);
 
     // A background on channel 0 and then silence, so that a block with R[0] = 0 is refit from the
-    // average
+    // average. At this level a full-scale sample late in the background keeps ps above 8*bg for
+    // under 100 samples, which leaves the silence room for a whole qualifying block.
     toggle_permille = 0;
     enabled[0] = 1'b1;
     disabled[0] = 1'b0;
     back_kind[0] = BackColoured;
-    back_level[0] = 300.0;
+    back_level[0] = 1000.0;
     talk[0] = TalkQuiet;
-    talk_left[0] = 400;
+    talk_left[0] = 480;
+
+    // Restart channel 0 at an extra strobe, so that bg is seeded from the new background. An old
+    // bg far below it, with seen saturated, would only creep up by 1/4096 per sample and no
+    // sample of either phase would qualify.
+    strobe(32'h1, next_enable, next_gate, next_ramp, next_back, next_cng, 0);
     phase_traffic("background before silence", 180, 8, 0);
     back_kind[0] = BackSilent;
-    phase_traffic("silence", 180, 8, 0);
+    phase_traffic("silence", 260, 8, 0);
 
     // A fast attack and few restarts, so that gated records play fitted noise
     next_ramp = 32'h0800_4000;
