@@ -1157,8 +1157,13 @@ The processor keeps, per channel:
      - Background level, in the units of ``ps``
    * - ``seen``
      - 8-bit unsigned
-     - Far-quiet samples since the restart or since ``bg`` was last below
-       2^10, saturating at 255
+     - Far-quiet samples since the last seed start (below), saturating at 255
+   * - ``low``
+     - 8-bit unsigned
+     - Consecutive far-quiet samples with ``ps`` more than 9 dB below ``bg``
+   * - ``seeded``
+     - 1 bit
+     - The current 10 ms block holds a seed sample
    * - ``quiet``
      - 16-bit unsigned
      - Consecutive samples with the far end inactive, saturating
@@ -1202,8 +1207,8 @@ The processor handles each record in this order::
 
     # close the block (first record of the channel in a frame of its phase)
     if close:
-        hand R[0..6], count and bg to the refit
-        R[0..6] = 0, count = 0, hq[1..6] = 0
+        hand R[0..6], count, bg and seeded to the refit
+        R[0..6] = 0, count = 0, hq[1..6] = 0, seeded = 0
 
     # background and autocorrelation, skipped for a missing sample
     if not missing:
@@ -1211,11 +1216,14 @@ The processor handles each record in this order::
         quiet = 0 if far, else min(quiet + 1, 65535)
         fq    = quiet >= L
         seed  = seen < 128
+        drop  = fq and not seed and 8*ps < bg
         q     = fq and (seed or ps <= 8*bg)
-        if fq and seed:     bg = ps
+        if fq and seed:     bg = ps, seeded = 1
         elif q:             bg = bg + ((ps - bg) >>> SMOOTH)
         elif fq:            bg = bg + (bg >> 12) + 1
-        if fq:              seen = 0 if bg < 2^10, else min(seen + 1, 255)
+        if fq:
+            low  = low + 1 if drop, else 0
+            seen = 0 if bg < 2^10 or low = 255, else min(seen + 1, 255)
         if q:
             R[0] = R[0] + e*e
             R[k] = R[k] + e*he[k]     for k = 1 .. 6 with hq[k] = 1
@@ -1288,9 +1296,11 @@ Background level
 fractional bits. These bits keep the floor of the leak and of the step toward
 ``ps`` from biasing a background of a few units of power. A sample is
 far-quiet when the far end has been inactive for at least L consecutive
-samples, so no echo is left in e(n). During the first 128 far-quiet samples
-after a restart ``bg`` follows ``ps`` directly. After that a far-quiet sample
-qualifies as background when ``ps`` is no more than eight times ``bg`` (9 dB
+samples, so no echo is left in e(n). The first 128 far-quiet samples after the
+seed starts are seed samples, in which ``bg`` follows ``ps`` directly. A
+restart starts the seed, and so does a far-quiet sample that leaves ``bg``
+below 2^10 or ends a run of 255 consecutive far-quiet samples with ``ps`` more
+than 9 dB below ``bg``. After the seed a far-quiet sample qualifies as background when ``ps`` is no more than eight times ``bg`` (9 dB
 above it). Qualifying samples move ``bg`` toward ``ps`` with the shift SMOOTH,
 and a far-quiet sample above that bound, which is near-end speech or a rise of
 the background, raises ``bg`` by about 1/4096 per sample. The background never
@@ -1301,21 +1311,31 @@ low-pass background (a pole at 0.99) it often exceeds twice its mean, and a
 bound at 3 dB would reject about 30% of such samples and hold ``bg`` 2 to
 3.6 dB low.
 
-A far-quiet sample that leaves ``bg`` below 2^10 sets ``seen`` to zero. The
-test uses ``bg`` after its update in the same record. Such a level is a mean
-power of e below a quarter of a squared unit, which in practice only digital
-silence gives (an idle or muted codec). A background that appears after
-digital silence is therefore followed directly for its first 128 far-quiet
-samples (16 ms narrowband, 8 ms wideband), as after a restart, and every
-block that closes after them hands that level to the refit. If the channel has
-had only digital silence since its restart, ``shaped`` is still clear, and the
-first block with enough qualifying samples and R[0] > 0 starts ``B`` and ``S``
-from the new background. Otherwise ``B`` moves toward it with its time
-constant of 4 qualifying blocks.
+The test against 2^10 uses ``bg`` after its update in the same record. Such a
+level is a mean power of e below a quarter of a squared unit, which in practice
+only digital silence gives (an idle or muted codec). During digital silence the
+seed starts again on every far-quiet sample, so a background that appears after
+it is followed directly for its first 128 far-quiet samples (16 ms narrowband,
+8 ms wideband), as after a restart.
 
-Near-end speech that follows digital silence seeds ``bg`` at the speech level
-in the same way. Once the speech stops, ``ps`` falls below ``bg``, which always
-qualifies, and ``bg`` falls back to the background with the shift SMOOTH.
+A seed takes whatever the near end sends for the background, and near-end
+speech in the seed samples stays within 9 dB of the ``bg`` that it has set, so
+it keeps qualifying. Once the speech stops, ``ps`` falls more than 9 dB below
+``bg`` within a few hundred samples, and a run of 255 such samples (32 ms
+narrowband, 16 ms wideband) starts the seed again from the background. The run
+is long so that the dips of ``ps`` over a low-pass background do not start it.
+A background that rises by more than 9 dB is not seeded again. It is followed
+by the slow rise of ``bg``.
+
+A block that holds a seed sample clears ``shaped`` at its refit, so the first
+block with enough qualifying samples from then on starts ``B`` and ``S`` from
+the level and shape of the new background (Refit). The comfort noise therefore
+takes the level of a background that appears after digital silence from the
+first block that closes after its seed, which is within 30 ms narrowband and
+20 ms wideband. After near-end speech that a seed took for the background, it
+takes the level of the background from the first block that closes after the
+new seed, which is within 100 ms of the end of speech 25 dB above the
+background on a narrowband channel.
 
 Refit
 ~~~~~
@@ -1340,8 +1360,9 @@ The level is averaged too, with a time constant of 4 qualifying blocks, because
 background its value at the end of one block can be 2 dB or more away from
 the mean power.
 
-The refit of a block with R, count and bg does::
+The refit of a block with R, count, bg and seeded does::
 
+    if seeded:  shaped = 0
     if count < max(MIN_QUALIFY, 1):   keep the previous fit, S and B, and stop
     flat = 0
 
@@ -1382,8 +1403,9 @@ low-priority port, and ``isqrt`` is the integer square root (floor).
 ``r[i] - S[i]`` is a 25-bit signed difference and ``>>> 3`` floors it, so
 every ``S[i]`` stays between its old value and ``r[i]``, and ``S[0]`` stays in
 ``[2^22, 2^23)``. In the same way ``bg - B`` is a 44-bit signed difference, and
-``B`` stays between its old value and ``bg``. ``shaped`` in the fold of ``B``
-is its value before the refit. ``kq`` is the reflection coefficient in Q1.15,
+``B`` stays between its old value and ``bg``. A block that holds a seed sample
+clears ``shaped`` even when it has too few qualifying samples, so the next block
+that qualifies starts both averages. ``kq`` is the reflection coefficient in Q1.15,
 ``rho`` is the prediction error power relative to ``r[0]`` in Q0.16, and
 ``acc`` is below 2^31 in magnitude. The guard on ``kq`` keeps the all-pole
 filter stable, because every reflection coefficient of an accepted fit has a
@@ -2392,7 +2414,8 @@ has:
    * - ``start_shaped``
      - in
      - 1
-     - ``shaped`` of the channel before the refit
+     - ``shaped`` of the channel before the refit, clear when the block holds a
+       seed sample
    * - ``busy``
      - out
      - 1
