@@ -1532,7 +1532,10 @@ an ERL of 6 to 20 dB and near-end noise 50 dB below the far end, and to a
 white far end at any level from -25 to -10 dBm0. The fixed-point target applies
 under the same conditions. The floating-point IPNLMS adapts on the passes where
 the block adapted, with the block's ``mu_eff``, and its error is rounded to a
-whole sample, as Sout carries it, before its ERLE is measured. ERLE is
+whole sample, as Sout carries it, before its ERLE is measured. Windows in
+which the floating-point residual echo is below one squared sample unit per
+sample are not compared, because there the rounding of each output to a whole
+sample decides the difference. ERLE is
 measured before any nonlinear processing as the ratio of echo power to residual
 echo power over 10 ms windows, where the residual echo is e(n) minus the
 near-end noise that entered Sin. Leaving the noise out keeps the figure from
