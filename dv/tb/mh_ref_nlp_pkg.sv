@@ -7,6 +7,7 @@ package mh_ref_nlp_pkg;
   localparam int Unity = 65536;
   localparam int FreshQuiet = 128;
   localparam longint unsigned SilentLevel = 64'd1 << 10;
+  localparam int DropRun = 255;
   localparam longint unsigned LfsrTaps = 64'h8020_0003;
   localparam longint unsigned PowerMask = (64'd1 << 43) - 1;
   localparam int PowerFraction = 6;
@@ -70,6 +71,7 @@ package mh_ref_nlp_pkg;
     int count;
     longint unsigned bg;
     int min_qualify;
+    bit seeded;
     bit shaped_before;
     longint smoothed_before[Order+1];
     longint unsigned level_before;
@@ -148,6 +150,9 @@ package mh_ref_nlp_pkg;
     longint unsigned f;
     int unsigned rr;
     int unsigned kk;
+
+    // Start the averages again after a seed, also for a thin block
+    if (fit.seeded) fit.shaped_before = 1'b0;
 
     fit.min_qualify = min_qualify;
     fit.failed_step = 0;
@@ -242,6 +247,8 @@ package mh_ref_nlp_pkg;
     longint unsigned ps;
     longint unsigned bg;
     int seen;
+    int low;
+    bit seeded;
     int quiet;
     shortint he[Order+1];
     bit hq[Order+1];
@@ -276,6 +283,8 @@ package mh_ref_nlp_pkg;
     longint records;
     longint qualified_records;
     longint gated_records;
+    longint drop_seeds;
+    longint seeded_blocks;
 
     function new(int channel, int max_taps, mh_ref_nlp_recip reciprocal);
       this.channel = channel;
@@ -286,6 +295,8 @@ package mh_ref_nlp_pkg;
       records = 0;
       qualified_records = 0;
       gated_records = 0;
+      drop_seeds = 0;
+      seeded_blocks = 0;
       reset();
     endfunction
 
@@ -330,6 +341,8 @@ package mh_ref_nlp_pkg;
       ps = 0;
       bg = 0;
       seen = 0;
+      low = 0;
+      seeded = 1'b0;
       quiet = 0;
       foreach (he[i]) he[i] = 0;
       foreach (hq[i]) hq[i] = 1'b0;
@@ -358,6 +371,7 @@ package mh_ref_nlp_pkg;
       foreach (block[i]) result.block[i] = block[i];
       result.count = count;
       result.bg = bg;
+      result.seeded = seeded;
       result.shaped_before = shaped;
       foreach (smoothed[i]) result.smoothed_before[i] = smoothed[i];
       result.level_before = level;
@@ -366,6 +380,7 @@ package mh_ref_nlp_pkg;
       foreach (smoothed[i]) smoothed[i] = result.smoothed[i];
       level = result.level;
       refits[result.outcome]++;
+      if (seeded) seeded_blocks++;
       last_refit = result;
       refit_ran = 1'b1;
       if (result.outcome != FitSkipped) begin
@@ -375,6 +390,7 @@ package mh_ref_nlp_pkg;
       foreach (block[i]) block[i] = 0;
       count = 0;
       foreach (hq[i]) hq[i] = 1'b0;
+      seeded = 1'b0;
       closed_frame = frame;
     endfunction
 
@@ -391,6 +407,7 @@ package mh_ref_nlp_pkg;
       bit gate;
       bit fq;
       bit seed;
+      bit drop;
       bit q;
       longint e;
       longint d;
@@ -429,9 +446,11 @@ package mh_ref_nlp_pkg;
         quiet = in.far ? 0 : ((quiet < 65535) ? quiet + 1 : 65535);
         fq = quiet >= taps;
         seed = seen < FreshQuiet;
+        drop = fq && !seed && (ps << QualifyShift) < bg;
         q = fq && (seed || ps <= (bg << QualifyShift));
         if (fq && seed) begin
           bg = ps;
+          seeded = 1'b1;
         end else if (q) begin
           difference = longint'(ps) - longint'(bg);
           bg = longint'(bg) + (difference >>> smooth);
@@ -440,9 +459,12 @@ package mh_ref_nlp_pkg;
         end
         bg = bg & PowerMask;
 
-        // Hold seen at zero below the silence floor, so that a background that follows digital
-        // silence is seeded from ps as after a restart.
-        if (fq) seen = (bg < SilentLevel) ? 0 : (seen < 255) ? seen + 1 : 255;
+        // Start the seed again below the silence floor or after a long drop
+        if (fq) begin
+          low = drop ? low + 1 : 0;
+          if (low == DropRun && bg >= SilentLevel) drop_seeds++;
+          seen = (bg < SilentLevel || low == DropRun) ? 0 : (seen < 255) ? seen + 1 : 255;
+        end
         if (q) begin
           block[0] += e * e;
           for (int k = 1; k <= Order; k++) if (hq[k]) block[k] += e * longint'(he[k]);
