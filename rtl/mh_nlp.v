@@ -178,6 +178,8 @@ module mh_nlp #(
   wire [     AcfSetW-1:0] block_acf;
   wire [      CountW-1:0] block_count;
   wire [      PowerW-1:0] block_bg;
+  wire                    block_seeded;
+  wire                    start_shaped;
 
   // Finished fit waiting for its strobe
   reg                     hold_valid_reg;
@@ -397,7 +399,9 @@ module mh_nlp #(
   end
 
   // Hand a closed block to the refit
+  // A block that holds a seed sample starts the averages again.
   assign refit_start = (state_reg == StLoad) && (step_reg == LoadStart) && close_reg && !refit_busy;
+  assign start_shaped = shaped_reg[refit_channel_reg] && !block_seeded;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -431,7 +435,7 @@ module mh_nlp #(
       .start_count(block_count),
       .start_bg(block_bg),
       .start_min_qualify(cfg_qualify_reg),
-      .start_shaped(shaped_reg[refit_channel_reg]),
+      .start_shaped(start_shaped),
       .busy(refit_busy),
       .done(refit_done),
       .done_channel(refit_done_channel),
@@ -595,6 +599,7 @@ module mh_nlp #(
       .block_acf(block_acf),
       .block_count(block_count),
       .block_bg(block_bg),
+      .block_seeded(block_seeded),
       .sout(sout),
       .gate(gate)
   );

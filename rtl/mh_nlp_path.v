@@ -41,6 +41,7 @@ module mh_nlp_path #(
     output wire [`MH_NLP_ACF_W*(`MH_NLP_ORDER+1)-1:0] block_acf,
     output wire [                `MH_NLP_COUNT_W-1:0] block_count,
     output wire [                `MH_NLP_POWER_W-1:0] block_bg,
+    output wire                                       block_seeded,
 
     // Results
     output wire [`MH_SAMPLE_W-1:0] sout,
@@ -53,6 +54,7 @@ module mh_nlp_path #(
   localparam integer PowerW = `MH_NLP_POWER_W;
   localparam integer CountW = `MH_NLP_COUNT_W;
   localparam integer SeenW = 8;
+  localparam integer LowW = 8;
   localparam integer QuietW = 16;
   localparam integer LfsrW = `MH_NLP_LFSR_W;
   localparam integer CoefW = `MH_NLP_COEF_W;
@@ -104,6 +106,7 @@ module mh_nlp_path #(
   localparam [QuietW-1:0] TapsWide = MAX_TAPS[QuietW-1:0];
   localparam [QuietW-1:0] TapsNarrow = TapsWide >> 1;
   localparam [SeenW-1:0] SeenMax = {SeenW{1'b1}};
+  localparam [LowW-1:0] LowMax = {LowW{1'b1}};
   localparam [CountW-1:0] CountMax = {CountW{1'b1}};
   localparam [WeightW-1:0] WeightOne = 17'h10000;
   localparam [LfsrW-1:0] LfsrTaps = 32'h8020_0003;
@@ -121,11 +124,13 @@ module mh_nlp_path #(
   localparam integer CountLsb = AcfW;
   localparam integer SeenLsb = CountLsb + CountW;
   localparam integer HqLsb = SeenLsb + SeenW;
+  localparam integer SeededLsb = HqLsb + Order;
   localparam integer HistoryLsb = AcfW;
   localparam integer NoiseFracLsb = HistoryLsb + SampleW;
   localparam integer WeightVLsb = PowerW;
   localparam integer QuietLsb = PowerW;
   localparam integer WeightWLsb = LfsrW;
+  localparam integer LowLsb = WeightWLsb + WeightW;
   localparam integer NoiseLowTaps = 4;
   localparam integer CoefLowTaps = 3;
   localparam [WordIdxW-1:0] WordHead = 0;
@@ -176,6 +181,8 @@ module mh_nlp_path #(
   reg signed [AcfW-1:0] acf_reg[0:Order];
   reg [CountW-1:0] count_reg;
   reg [SeenW-1:0] seen_reg;
+  reg [LowW-1:0] low_reg;
+  reg seeded_reg;
   reg [Order:1] hq_reg;
   reg signed [SampleW-1:0] he_reg[1:Order];
   reg [PowerW-1:0] bg_reg;
@@ -193,6 +200,7 @@ module mh_nlp_path #(
   reg [SquareW-1:0] esq_reg;
   reg fq_reg;
   reg q_reg;
+  reg drop_reg;
   reg signed [DiffW-1:0] diff_reg;
   // The background adds the shifted difference modulo 2^43 (PowerW bits).
   // The sum lies between bg and ps, so the top bit is not needed.
@@ -296,6 +304,7 @@ module mh_nlp_path #(
           count_reg  <= load_data[CountLsb+:CountW];
           seen_reg   <= load_data[SeenLsb+:SeenW];
           hq_reg     <= load_data[HqLsb+:Order];
+          seeded_reg <= load_data[SeededLsb];
         end
         WordBackground: begin
           bg_reg <= load_data[PowerW-1:0];
@@ -308,6 +317,7 @@ module mh_nlp_path #(
         WordLfsr: begin
           lfsr_reg <= load_data[LfsrW-1:0];
           w_reg    <= load_data[WeightWLsb+:WeightW];
+          low_reg  <= load_data[LowLsb+:LowW];
         end
         WordNoiseLow: begin
           for (k = 1; k <= NoiseLowTaps; k = k + 1) begin
@@ -347,8 +357,9 @@ module mh_nlp_path #(
       for (k = 0; k <= Order; k = k + 1) begin
         acf_reg[k] <= {AcfW{1'b0}};
       end
-      count_reg <= {CountW{1'b0}};
-      hq_reg    <= {Order{1'b0}};
+      count_reg  <= {CountW{1'b0}};
+      hq_reg     <= {Order{1'b0}};
+      seeded_reg <= 1'b0;
     end
 
     // Update the autocorrelations
@@ -376,7 +387,8 @@ module mh_nlp_path #(
     end
     if (calc_valid && (step == CalcBackground)) begin
       if (fq_reg && !seen_reg[SeenW-1]) begin
-        bg_reg <= ps_reg;
+        bg_reg     <= ps_reg;
+        seeded_reg <= 1'b1;
       end else if (q_reg) begin
         bg_reg <= bg_reg + shifted_reg[PowerW-1:0];
       end else if (fq_reg) begin
@@ -384,11 +396,18 @@ module mh_nlp_path #(
       end
     end
 
-    // Count far-quiet samples above digital silence
+    // Count far-quiet samples far below the background
+    // The count never wraps, because reaching 255 restarts the seed, and a
+    // seed sample clears it.
+    if (calc_valid && (step == CalcBackground) && fq_reg) begin
+      low_reg <= drop_reg ? low_reg + 1'b1 : {LowW{1'b0}};
+    end
+
+    // Count far-quiet samples since the seed started
     // Take the count one step after the background update, so that the zero
     // test reads the new bg from its register rather than from the adder.
     if (calc_valid && (step == CalcSeen) && fq_reg) begin
-      if (bg_reg[PowerW-1:SilenceW] == {(PowerW - SilenceW) {1'b0}}) begin
+      if ((bg_reg[PowerW-1:SilenceW] == {(PowerW - SilenceW) {1'b0}}) || (low_reg == LowMax)) begin
         seen_reg <= {SeenW{1'b0}};
       end else if (seen_reg != SeenMax) begin
         seen_reg <= seen_reg + 1'b1;
@@ -476,6 +495,8 @@ module mh_nlp_path #(
         CalcQualify: begin
           q_reg <= fq_reg && (!seen_reg[SeenW-1] ||
               ({{QualifyShift{1'b0}}, ps_reg} <= {bg_reg, {QualifyShift{1'b0}}}));
+          drop_reg <= fq_reg && seen_reg[SeenW-1] &&
+              ({ps_reg, {QualifyShift{1'b0}}} < {{QualifyShift{1'b0}}, bg_reg});
           diff_reg <= $signed({1'b0, ps_reg}) - $signed({1'b0, bg_reg});
           excitation_reg <= excitation_rounded[ExcW+ExcShift-1:ExcShift];
         end
@@ -569,6 +590,7 @@ module mh_nlp_path #(
         write_data[CountLsb+:CountW] = count_reg;
         write_data[SeenLsb+:SeenW] = seen_reg;
         write_data[HqLsb+:Order] = hq_reg;
+        write_data[SeededLsb] = seeded_reg;
       end
       WordBackground: begin
         write_data[PowerW-1:0] = bg_reg;
@@ -581,6 +603,7 @@ module mh_nlp_path #(
       WordLfsr: begin
         write_data[LfsrW-1:0] = lfsr_reg;
         write_data[WeightWLsb+:WeightW] = w_reg;
+        write_data[LowLsb+:LowW] = low_reg;
       end
       WordNoiseLow: begin
         for (lane = 1; lane <= NoiseLowTaps; lane = lane + 1) begin
@@ -613,6 +636,7 @@ module mh_nlp_path #(
 
   assign block_count = count_reg;
   assign block_bg = bg_reg;
+  assign block_seeded = seeded_reg;
   assign sout = sout_reg;
   assign gate = gate_reg;
 

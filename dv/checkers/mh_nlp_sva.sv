@@ -45,7 +45,12 @@ module mh_nlp_sva #(
     input wire [`MH_NLP_WEIGHT_W-1:0] weight_w,
     input wire                        cfg_settled,
     input wire                        close_start,
-    input wire                        storing
+    input wire                        storing,
+    input wire [                31:0] shaped,
+    input wire                        start_shaped,
+    input wire                        seed_sample,
+    input wire                        low_step,
+    input wire [                 7:0] low
 );
 
   localparam integer ChW = `MH_CH_W;
@@ -62,6 +67,7 @@ module mh_nlp_sva #(
   localparam [RefitAgeW-1:0] RefitCycles = 238;
   localparam [RefitAgeW-1:0] RefitAgeMax = {RefitAgeW{1'b1}};
   localparam [`MH_NLP_WEIGHT_W-1:0] WeightOne = 17'h10000;
+  localparam [7:0] LowMax = 8'd255;
 
   integer                 word;
 
@@ -82,6 +88,9 @@ module mh_nlp_sva #(
 
   // Context words written since the channel's restart
   reg     [    Depth-1:0] written_reg;
+
+  // Blocks that hold a seed sample
+  reg     [         31:0] seeded_reg;
 
   // Age the record
   always @(posedge clk) begin
@@ -170,6 +179,23 @@ module mh_nlp_sva #(
     end
   end
 
+  // Track seed samples of each open block
+  // The flag is kept here rather than read from the context, so that the
+  // check covers the packing of the seeded bit and its clear at the close.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seeded_reg <= 32'd0;
+    end else begin
+      seeded_reg <= seeded_reg & ~chan_restart;
+      if (close_start) begin
+        seeded_reg[refit_channel] <= 1'b0;
+      end
+      if (seed_sample) begin
+        seeded_reg[channel_reg] <= 1'b1;
+      end
+    end
+  end
+
   // One record at a time
   a_take_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) rec_taken |-> nlp_idle);
@@ -205,6 +231,11 @@ module mh_nlp_sva #(
   a_close_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) (rec_taken && close_now) |-> !nlp_busy);
 
+  // A block with a seed sample starts the averages again
+  a_seeded_unshaped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_start |-> (start_shaped == (shaped[refit_channel] && !seeded_reg[refit_channel])));
+
   a_refit_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) refit_open_reg |-> (refit_age_reg <= RefitLimit));
 
@@ -234,6 +265,10 @@ module mh_nlp_sva #(
 
   a_done_when_hold_free :
   assert property (@(posedge clk) disable iff (!rst_n) (refit_done && refit_done_ok) |-> !hold_armed);
+
+  // Reaching 255 restarts the seed, so the low count never wraps
+  a_low_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) low_step |-> (low != LowMax));
 
   // Context RAM
   a_read_after_write :
@@ -330,5 +365,12 @@ bind mh_nlp mh_nlp_sva #(
         (cfg_smooth_reg == cfg_nlp_background[7:0]) &&
         (cfg_seed_reg == ((cfg_nlp_cng[15:0] == 16'd0) ? 16'd1 : cfg_nlp_cng[15:0]))),
     .close_start((state_reg == StLoad) && (step_reg == LoadStart) && close_reg),
-    .storing(state_reg == StStore)
+    .storing(state_reg == StStore),
+    .shaped(shaped_reg),
+    .start_shaped(start_shaped),
+    .seed_sample(u_path.calc_valid && (u_path.step == u_path.CalcBackground) &&
+        u_path.fq_reg && !u_path.seen_reg[7]),
+    .low_step(u_path.calc_valid && (u_path.step == u_path.CalcBackground) &&
+        u_path.fq_reg && u_path.drop_reg),
+    .low(u_path.low_reg)
 );
