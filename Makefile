@@ -69,7 +69,7 @@ TESTS := \
 	selftest@model \
 	filt_mem@unit filt_mem@unitsmall refit@unitrefit refit@unitrefit:2 \
 	nlp@nlp nlp@nlp:2 nlp@nlpwide cng_level_low@nlpwide \
-	cng_level@erle nlp_gating@mid nlp_reversal@mid cng_refit_timing@mid cng_tone_background@mid cng_restart@mid cng_refit_phase@mid cng_after_silence@small \
+	cng_level@erle nlp_gating@mid nlp_reversal@mid cng_refit_timing@mid cng_tone_background@mid cng_restart@mid cng_refit_phase@mid cng_after_silence@small cng_after_speech@small \
 	basic@mid random_traffic@mid random_traffic@mid:2 random_traffic@mid:3 \
 	reset_mid_traffic@mid reset_mid_traffic@mid:2 reset_mid_traffic@mid:3 enable_disable@mid \
 	reset_after_faults@mid stall_slot_edges@mid input_burst@mid \
@@ -166,11 +166,12 @@ $(BUILD)/nlpunit_%/sim: $(NLP_RTL) $(NLP_TB) $(NLP_CHECKERS) $(COV_VLT)
 		$(NLP_RTL) $(NLP_CHECKERS) $(CONFIG_$*) --Mdir $(BUILD)/nlpunit_$* -o sim \
 		> $(BUILD)/nlpunit_$*.build.log 2>&1 || { tail -30 $(BUILD)/nlpunit_$*.build.log; exit 1; }
 
-$(BUILD)/model_selftest/sim: dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv dv/tb/mh_ref_selftest.sv rtl/mh_defs.vh
+$(BUILD)/model_selftest/sim: dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv dv/tb/mh_plant_pkg.sv \
+		dv/tb/mh_ref_selftest.sv rtl/mh_defs.vh
 	@echo "build: reference model self-test"
 	@mkdir -p $(BUILD)
 	@$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) --top-module mh_ref_selftest -Irtl dv/tb/mh_ref_det_pkg.sv dv/tb/mh_ref_nlp_pkg.sv dv/tb/mh_ref_pkg.sv \
-		dv/tb/mh_ref_selftest.sv --Mdir $(BUILD)/model_selftest -o sim \
+		dv/tb/mh_plant_pkg.sv dv/tb/mh_ref_selftest.sv --Mdir $(BUILD)/model_selftest -o sim \
 		> $(BUILD)/model_selftest.build.log 2>&1 || { tail -30 $(BUILD)/model_selftest.build.log; exit 1; }
 
 # Map each test to its binary and coverage file

@@ -75,9 +75,9 @@ Parameter sets
      - 8
      - 4
      - 2
-     - 2,500 (1,500 in ``cng_after_silence``)
+     - 2,500 (1,500 in ``cng_after_silence`` and ``cng_after_speech``)
      - Smallest legal size (credit and tail overrun), comfort noise after
-       digital silence
+       digital silence and after near-end speech
    * - erle
      - 4
      - 1024
@@ -103,8 +103,11 @@ The comfort-noise level runs on the same set, because the full 64 ms tail sets
 how long the far end must be quiet before the background is taken. The other
 processor tests run on the mid set, where the short tail converges in tens of
 milliseconds and the far end counts as quiet 4 ms after it stops.
-``cng_after_silence`` needs 3 s of channel time, so it runs on the small set,
-where the far end counts as quiet within 1 ms.
+``cng_after_silence`` and ``cng_after_speech`` need about 3 s of channel time,
+so they run on the small set, where the far end counts as quiet within 1 ms.
+The shipped tails of 512 and 1,024 taps wait 64 ms. ``selftest`` therefore
+runs the input of ``cng_after_speech`` on the reference model alone at the
+shipped size as well.
 
 The odd set has five channels, an odd slot offset and an odd slot pitch, so
 that no channel field, bitmap or slot can rely on a power of two. TUSER channel
@@ -154,7 +157,14 @@ Tests
        0.08 dB from ``10*log10(U/V)`` inside the Q8.8 range, for every pair of
        powers of two and their neighbours and for both corners of every pair
        of mantissa intervals at every MSB distance, taken at the highest MSB
-       indices, where the error of all 46-bit inputs peaks
+       indices, where the error of all 46-bit inputs peaks. The test also
+       plays the input of ``cng_after_speech`` into two model channels at the
+       shipped size, a narrowband channel 0 of 512 taps and a wideband
+       channel 1 of 1,024 taps, with the frames numbered from the strobe that
+       enables both. It applies the checks of ``cng_after_speech``. The levels
+       differ by +0.05 dB over 1,473 narrowband samples and +0.21 dB over
+       3,070 wideband samples in the first spurt after the speech, and by
+       -0.22 and -0.24 dB over the later spurts
    * - ``filt_mem``
      - unit, unitsmall
      - Pass arithmetic, modes, saturation, fill masking and memory bus timing,
@@ -722,12 +732,14 @@ Tests
        0.2 s and must agree within 2 dB, and every Sout write must equal the
        processor model. The log also gives ``B/4096`` of the fits heard, which
        separates the level tracking from the excitation arithmetic. With seed
-       1 the white and 0.9 cases are within -0.40 to +0.72 dB and the 0.99
-       cases within -1.23 to +1.33 dB. A 0.8 s window of a background with a
+       1 the white and 0.9 cases are within -0.40 to +0.71 dB and the 0.99
+       cases within -1.26 to +1.37 dB. A 0.8 s window of a background with a
        pole at 0.99 holds few independent stretches, and over seeds 1 to 3 the
        differences of these cases scatter by about 1 dB (standard deviation).
-       Seed 3, which is not in the test list, misses the target by 0.08 dB in
-       the narrowband case at -70 dBm0
+       Seed 3, which is not in the test list, misses the target by 0.09 dB in
+       the narrowband case at -70 dBm0. In seeds 1 to 3 no drop of ``ps``
+       starts a seed, and the longest run of far-quiet samples more than
+       9 dB below ``bg`` is 69 samples
    * - ``nlp_gating``
      - mid
      - The gate closes on far-end speech and opens at its end and on double
@@ -800,6 +812,33 @@ Tests
        comfort noise alone on either channel. With seed 1 the levels differ
        by +0.02 dB over 4,428 narrowband samples and +0.03 dB over 9,239
        wideband samples
+   * - ``cng_after_speech``
+     - small
+     - Comfort-noise level target after near-end speech that the seed of the
+       background level takes for the background. The registers and channels
+       are set as in ``cng_after_silence``, and times count each channel's
+       own samples from its first record. Up to 1.0 s the far end sends white
+       noise at -15 dBm0 from 0 to 0.2 s and from 0.5 to 0.7 s, and Sin
+       carries its echo at an ERL of 6 dB and nothing else. The path has a
+       10 ms pure delay, which the plant cuts to 0.25 ms to fit the tails of
+       the set. From 1.0 s Sin also carries white noise at -45 dBm0, and
+       from 1.0 to 1.4 s near-end white noise at -20 dBm0 on top of it while
+       the far end is silent. From 1.6 s to 3.1 s the far end talks for
+       0.2 s of every 0.5 s. In each spurt the background power is the mean
+       square of the plant's background and the comfort-noise power is the
+       mean square of Sout over the samples where the model's residual
+       weight ``w`` is 0 and a fit is in use. The two must agree within 2 dB
+       in the first spurt after the speech (1.6 to 1.8 s) and over the two
+       later spurts together. The run fails when comfort noise alone covers
+       less than half of the spurts' samples (800 narrowband and 1,600
+       wideband samples a spurt), because the level must be judged on the
+       spurt as a whole and 800 samples measure it to about 0.2 dB. With seed 1
+       the levels in the first spurt differ by +0.05 dB over 1,473
+       narrowband samples and +0.21 dB over 3,073 wideband samples, and by
+       -0.21 and -0.24 dB over the later spurts. The log gives the seeds that
+       a drop of ``ps`` started (one on each channel here) and the longest
+       run of such samples, which ``cng_level``, ``cng_level_low`` and
+       ``nlp`` report as well
 
 Every test runs with seed 1. ``random_traffic`` and ``reset_mid_traffic``
 also run with seeds 2 and 3, and ``strobe_edge_beats``, ``port_errors``,

@@ -526,4 +526,153 @@ package mh_plant_pkg;
     endfunction
   endclass
 
+  // Far-end spurts over digital silence, then near-end noise over a new background, then
+  // spurts over the background. Times count the channel's own samples from its first one.
+  class mh_plant_speech_script;
+    localparam real SineDbm0 = 3.14;
+    localparam real FarDbm0 = -15.0;
+    localparam real BackgroundDbm0 = -45.0;
+    localparam real SpeechDbm0 = -20.0;
+    localparam real ErlDb = 6.0;
+    localparam real DelayMs = 10.0;
+    localparam real BackgroundFromS = 1.0;
+    localparam real SpeechToS = 1.4;
+    localparam real TalkFromS = 1.6;
+    localparam real SpurtS = 0.2;
+    localparam real CycleS = 0.5;
+    localparam int Spurts = 3;
+
+    // A level is judged on at least half of its spurts' samples. Half a narrowband spurt
+    // (800 samples) measures the power of Gaussian noise to about 0.2 dB.
+    localparam real MinShare = 0.5;
+
+    mh_plant_channel plant;
+    mh_plant_rng speech_rng;
+    real fs;
+    real background_rms;
+    real speech_rms;
+    longint index;
+
+    // Background and comfort noise alone, per spurt after the speech
+    real noise_power[Spurts];
+    longint noise_count[Spurts];
+    real comfort_power[Spurts];
+    longint comfort_count[Spurts];
+
+    function new(int unsigned seed, bit wideband, int max_taps);
+      mh_plant_cfg_t cfg;
+      cfg.far_kind = FarSilence;
+      cfg.far_dbfs = FarDbm0 - SineDbm0;
+      cfg.erl_db = ErlDb;
+      cfg.delay_ms = DelayMs;
+      cfg.wideband = wideband;
+      cfg.noise_db = FarDbm0 - BackgroundDbm0;
+      cfg.near_kind = NearNone;
+      cfg.near_dbfs = -100.0;
+      cfg.noise_kind = NoiseWhite;
+      plant = new(seed, cfg);
+      if (max_taps < 1024) plant.set_tail_taps(wideband ? max_taps : max_taps / 2);
+      fs = plant.fs;
+      background_rms = plant.noise_rms;
+      speech_rms = dbfs_to_rms(SpeechDbm0 - SineDbm0);
+      speech_rng = new(seed, 8);
+      index = 0;
+      for (int k = 0; k < Spurts; k++) begin
+        noise_power[k] = 0.0;
+        noise_count[k] = 0;
+        comfort_power[k] = 0.0;
+        comfort_count[k] = 0;
+      end
+    endfunction
+
+    function longint at(real seconds);
+      return longint'($rtoi(seconds * fs + 0.5));
+    endfunction
+
+    function longint samples();
+      return at(TalkFromS + Spurts * CycleS);
+    endfunction
+
+    // Spurt after the speech that holds sample n, or -1
+    function int spurt_of(longint n);
+      longint start;
+      for (int k = 0; k < Spurts; k++) begin
+        start = at(TalkFromS + k * CycleS);
+        if (n >= start && n < start + at(SpurtS)) return k;
+      end
+      return -1;
+    endfunction
+
+    function bit far_on(longint n);
+      if (n < at(BackgroundFromS)) return n % at(CycleS) < at(SpurtS);
+      return spurt_of(n) >= 0;
+    endfunction
+
+    function void next(output shortint rin, output shortint sin, output real echo,
+                       output real noise);
+      real near_end;
+      plant.channel_cfg.far_kind = far_on(index) ? FarWhite : FarSilence;
+      plant.noise_rms = (index >= at(BackgroundFromS)) ? background_rms : 0.0;
+      plant.next(rin, sin, echo, noise, near_end);
+
+      // Add the near-end noise
+      if (index >= at(BackgroundFromS) && index < at(SpeechToS)) begin
+        sin = sat16_round(echo + noise + speech_rms * speech_rng.gauss());
+      end
+      index++;
+    endfunction
+
+    // Take Sout of sample n, which is comfort noise alone when comfort is set
+    function void measure(longint n, real noise, shortint sout, bit comfort);
+      int k;
+      k = spurt_of(n);
+      if (k < 0) return;
+      noise_power[k] += noise * noise;
+      noise_count[k]++;
+      if (!comfort) return;
+      comfort_power[k] += real'(sout) * real'(sout);
+      comfort_count[k]++;
+    endfunction
+
+    function real dbm0(real power);
+      if (power <= 0.0) return -999.0;
+      return 10.0 * $log10(power / (FullScale * FullScale / 2.0)) + SineDbm0;
+    endfunction
+
+    function longint comfort_samples(int first, int last);
+      longint total;
+      total = 0;
+      for (int k = first; k <= last; k++) total += comfort_count[k];
+      return total;
+    endfunction
+
+    function longint least_samples(int first, int last);
+      return longint'($rtoi(MinShare * real'((last - first + 1) * at(SpurtS))));
+    endfunction
+
+    function real background_dbm0(int first, int last);
+      real power;
+      longint count;
+      power = 0.0;
+      count = 0;
+      for (int k = first; k <= last; k++) begin
+        power += noise_power[k];
+        count += noise_count[k];
+      end
+      return (count > 0) ? dbm0(power / real'(count)) : -999.0;
+    endfunction
+
+    function real comfort_dbm0(int first, int last);
+      real power;
+      power = 0.0;
+      for (int k = first; k <= last; k++) power += comfort_power[k];
+      return (comfort_samples(first, last) > 0) ?
+          dbm0(power / real'(comfort_samples(first, last))) : -999.0;
+    endfunction
+
+    function real difference_db(int first, int last);
+      return comfort_dbm0(first, last) - background_dbm0(first, last);
+    endfunction
+  endclass
+
 endpackage

@@ -285,6 +285,7 @@ package mh_ref_nlp_pkg;
     longint gated_records;
     longint drop_seeds;
     longint seeded_blocks;
+    int longest_low;
 
     function new(int channel, int max_taps, mh_ref_nlp_recip reciprocal);
       this.channel = channel;
@@ -297,6 +298,7 @@ package mh_ref_nlp_pkg;
       gated_records = 0;
       drop_seeds = 0;
       seeded_blocks = 0;
+      longest_low = 0;
       reset();
     endfunction
 
@@ -462,6 +464,7 @@ package mh_ref_nlp_pkg;
         // Start the seed again below the silence floor or after a long drop
         if (fq) begin
           low = drop ? low + 1 : 0;
+          if (low > longest_low) longest_low = low;
           if (low == DropRun && bg >= SilentLevel) drop_seeds++;
           seen = (bg < SilentLevel || low == DropRun) ? 0 : (seen < 255) ? seen + 1 : 255;
         end

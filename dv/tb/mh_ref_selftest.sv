@@ -8,6 +8,7 @@
 module mh_ref_selftest;
   import mh_ref_det_pkg::*;
   import mh_ref_pkg::*;
+  import mh_plant_pkg::*;
 
   localparam int RecipCount = 112;
   localparam int StepCount = 60;
@@ -26,6 +27,7 @@ module mh_ref_selftest;
   localparam int ShippedTaps = 1024;
   localparam int HistoryDepth = 2048;
   localparam real ErleTarget = 30.0;
+  localparam real CngLevelTarget = 2.0;
   localparam int CoefMaxValue = (1 << 23) - 1;
   localparam int CoefMinValue = -(1 << 23);
 
@@ -3402,6 +3404,72 @@ module mh_ref_selftest;
     $display("fine step: %0d failed", failed - failed_before);
   endtask
 
+  // Comfort-noise level after near-end noise that a seed took for the background, on a
+  // narrowband and a wideband channel of the shipped size
+  task automatic test_cng_after_speech();
+    mh_ref_channel channel[2];
+    mh_plant_speech_script script[2];
+    mh_ref_cfg_t cfg;
+    mh_ref_result_t r;
+    shortint rin;
+    shortint sin;
+    real echo;
+    real noise;
+    longint frames;
+    int failed_before;
+    failed_before = failed;
+    cfg = mh_ref_default_cfg();
+    cfg.nlp_enable = 32'h3;
+    for (int c = 0; c < 2; c++) begin
+      channel[c] = new(ShippedTaps, c);
+      script[c] = new(32'd1 * 131 + 32'(c) * 1009 + 17, c == 1, ShippedTaps);
+    end
+    frames = script[0].samples();
+    $display("comfort noise after speech: %0d frames at %0d taps", frames, ShippedTaps);
+
+    // Enable both channels at the first strobe and run the script
+    for (longint f = 0; f < frames; f++) begin
+      for (int c = 0; c < 2; c++) begin
+        channel[c].nlp.strobe(f);
+        if (f == 0) channel[c].restart(c == 1);
+      end
+      for (int c = 0; c < 2; c++) begin
+        for (int s = 0; s <= c; s++) begin
+          script[c].next(rin, sin, echo, noise);
+          channel[c].process(rin, sin, 1'b0, 1'b0, 1'b0, cfg, r);
+          script[c].measure(script[c].index - 1, noise, r.sout, r.nlp.w == 0 && r.nlp.fit);
+        end
+      end
+    end
+
+    // Judge the first spurt after the speech and the later ones
+    for (int c = 0; c < 2; c++) begin
+      $display("  channel %0d: %0d seeds started by a drop of ps, longest drop %0d samples",
+               c, channel[c].nlp.drop_seeds, channel[c].nlp.longest_low);
+      judge_cng($sformatf("channel %0d first spurt", c), script[c], 0, 0);
+      judge_cng($sformatf("channel %0d later spurts", c), script[c], 1,
+                mh_plant_speech_script::Spurts - 1);
+    end
+    $display("comfort noise after speech: %0d failed", failed - failed_before);
+  endtask
+
+  function automatic void judge_cng(string label, mh_plant_speech_script script, int first,
+                                    int last);
+    real difference;
+    longint count;
+    difference = script.difference_db(first, last);
+    count = script.comfort_samples(first, last);
+    $display("  %s: background %.2f dBm0, comfort noise %.2f dBm0 over %0d samples, difference %.2f dB",
+             label, script.background_dbm0(first, last), script.comfort_dbm0(first, last), count,
+             difference);
+    check_true($sformatf("%s: %0d samples of comfort noise alone, at least %0d", label, count,
+                         script.least_samples(first, last)),
+               count >= script.least_samples(first, last));
+    check_true($sformatf("%s: comfort noise %.2f dB from the background, limit %.1f dB", label,
+                         difference, CngLevelTarget),
+               difference <= CngLevelTarget && difference >= -CngLevelTarget);
+  endfunction
+
   initial begin
     mh_ref_channel narrowband;
     mh_ref_channel wideband;
@@ -3425,6 +3493,7 @@ module mh_ref_selftest;
 
     wideband = new(ShippedTaps);
     test_erle("wideband", wideband, 1'b1, 640, 1, 16000, far, newest);
+    test_cng_after_speech();
 
     test_saturation();
     test_detector_arithmetic();

@@ -416,6 +416,9 @@ package mh_tb_nlp_tests_pkg;
            "channel %0d refits: skipped %0d, R[0] zero %0d, rejected %0d, accepted %0d, installed %0d",
            channel, nlp.refits[FitSkipped], nlp.refits[FitZero], nlp.refits[FitRejected],
            nlp.refits[FitAccepted], nlp.installs));
+      note($sformatf(
+           "channel %0d: %0d seeds started by a drop of ps, longest drop %0d samples, %0d blocks with a seed sample",
+           channel, nlp.drop_seeds, nlp.longest_low, nlp.seeded_blocks));
       note($sformatf("channel %0d: %s", channel, cng.refit_figures(channel)));
     endfunction
 
@@ -1232,6 +1235,149 @@ package mh_tb_nlp_tests_pkg;
     endtask
   endclass
 
+  // Channel input from a speech script
+  class mh_tb_speech_source extends mh_tb_data_source;
+    mh_plant_speech_script script;
+
+    function new(mh_plant_speech_script script);
+      this.script = script;
+    endfunction
+
+    virtual function void next(output shortint rin, output shortint sin, output real echo,
+                               output real noise);
+      script.next(rin, sin, echo, noise);
+    endfunction
+  endclass
+
+  // Hands every Sout beat to the script of its channel
+  class mh_tb_speech_observer extends mh_tb_cng_observer;
+    mh_plant_speech_script scripts[MaxChannels];
+
+    function new(mh_tb_traffic traffic, mh_tb_log log);
+      super.new(traffic, log);
+      foreach (scripts[c]) scripts[c] = null;
+    endfunction
+
+    virtual function void delivered(int stream, mh_tb_entry_t entry, bit [15:0] data,
+                                    longint cycle);
+      int channel;
+      channel = int'(entry.user[5:1]);
+      if (stream == Sout && scripts[channel] != null && pending[channel].size() > 0 &&
+          traffic.kept[channel].size() > 0) begin
+        scripts[channel].measure(index[channel], traffic.kept[channel][0].noise,
+                                 shortint'(data), playing(pending[channel][0]));
+      end
+      super.delivered(stream, entry, data, cycle);
+    endfunction
+  endclass
+
+  // Near-end noise taken for the background by a seed, then far-end speech, at 2 channels of
+  // 8 taps
+  class mh_tb_test_cng_after_speech extends mh_tb_nlp_test;
+    localparam real NarrowbandHz = 8000.0;
+
+    mh_tb_speech_observer speech;
+    mh_plant_speech_script script[2];
+    int frame;
+
+    function new();
+      super.new("cng_after_speech");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      set_watchdog($rtoi((mh_plant_speech_script::TalkFromS + mh_plant_speech_script::Spurts *
+                          mh_plant_speech_script::CycleS) * NarrowbandHz) + 8);
+    endfunction
+
+    // Run to a time in the script, one narrowband sample a frame
+    task run_to(real seconds, string label);
+      int target;
+      target = int'(script[0].at(seconds));
+      run_frames(target - frame, label);
+      frame = target;
+    endtask
+
+    function void note_state(string label);
+      mh_ref_nlp nlp;
+      for (int c = 0; c < 2; c++) begin
+        nlp = model_of(c);
+        note($sformatf(
+             "%s: channel %0d model bg %0d, seen %0d, low %0d, B %0d, installs %0d, drop seeds %0d",
+             label, c, nlp.bg, nlp.seen, nlp.low, nlp.level, nlp.installs, nlp.drop_seeds));
+      end
+    endfunction
+
+    function void judge(int channel, int first, int last, string label);
+      mh_plant_speech_script measured;
+      real difference;
+      longint count;
+      longint least;
+      measured = script[channel];
+      difference = measured.difference_db(first, last);
+      count = measured.comfort_samples(first, last);
+      least = measured.least_samples(first, last);
+      note($sformatf(
+           "channel %0d, %s: background %.2f dBm0, comfort noise %.2f dBm0 over %0d samples, difference %.2f dB",
+           channel, label, measured.background_dbm0(first, last),
+           measured.comfort_dbm0(first, last), count, difference));
+      check(count >= least, $sformatf(
+            "channel %0d, %s: only %0d samples of comfort noise alone, at least %0d needed",
+            channel, label, count, least));
+      check(difference <= CngLevelTarget && difference >= -CngLevelTarget, $sformatf(
+            "channel %0d, %s: comfort noise %.2f dB from the background, limit %.1f dB", channel,
+            label, difference, CngLevelTarget));
+    endfunction
+
+    virtual task run();
+      if (!require_sizes(2, 8, 4, 2)) return;
+      wait_reset_done();
+
+      // Set up channel 0 narrowband and channel 1 wideband on their scripts
+      fit_period(32'h03, 32'h02);
+      for (int c = 0; c < 2; c++) begin
+        mh_tb_speech_source source;
+        script[c] = new(32'(seed) * 131 + 32'(c) * 1009 + 17, c == 1, env.max_taps);
+        source = new(script[c]);
+        env.traffic.source[c] = source;
+      end
+      env.traffic.keep_samples = 1'b1;
+      speech = new(env.traffic, env.log);
+      cng = speech;
+      for (int c = 0; c < env.num_channels; c++) begin
+        cng.models[c] = model_of(c);
+        speech.scripts[c] = script[c];
+      end
+      env.frame.observer = cng;
+      set_channels(32'h03, 32'h02, 0, 0);
+      write_check(`MH_REG_CH_NLP_ENABLE, 32'h03);
+      start_run();
+
+      // Run the script, noting the model's background at each step
+      frame = 0;
+      run_to(mh_plant_speech_script::BackgroundFromS, "far-end spurts over silence");
+      note_state("background and near-end noise on");
+      run_to(mh_plant_speech_script::SpeechToS, "near-end noise");
+      note_state("near-end noise off");
+      run_to(mh_plant_speech_script::TalkFromS, "background alone");
+      note_state("far end on");
+      cng.measuring = 1'b1;
+      run_to(mh_plant_speech_script::TalkFromS + mh_plant_speech_script::SpurtS,
+             "first spurt after the speech");
+      note_state("first spurt over");
+      run_to(real'(script[0].samples()) / NarrowbandHz, "later spurts");
+      check_quiet("end");
+
+      for (int c = 0; c < 2; c++) begin
+        report_refits(c);
+        judge(c, 0, 0, "first spurt after the speech");
+        judge(c, 1, mh_plant_speech_script::Spurts - 1, "later spurts");
+        check(cng.jumps[c] == 0, $sformatf(
+              "channel %0d: %0d weight steps larger than the ramp", c, cng.jumps[c]));
+      end
+    endtask
+  endclass
+
   function automatic mh_tb_test mh_tb_create_nlp_test(string name);
     case (name)
       "cng_level": begin
@@ -1271,6 +1417,11 @@ package mh_tb_nlp_tests_pkg;
       end
       "cng_after_silence": begin
         mh_tb_test_cng_after_silence test;
+        test = new();
+        return test;
+      end
+      "cng_after_speech": begin
+        mh_tb_test_cng_after_speech test;
         test = new();
         return test;
       end

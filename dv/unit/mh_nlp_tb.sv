@@ -1022,6 +1022,24 @@ module mh_nlp_tb #(
       if (enabled[c] && wideband[c]) offer(plan_record(c, 1'b1), gap_max);
   endtask
 
+  // Seeds that a drop of ps started and blocks that held a seed sample, over all channels
+  function automatic string seed_figures();
+    longint drops;
+    longint blocks;
+    int longest;
+    drops = 0;
+    blocks = 0;
+    longest = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      drops += model[c].drop_seeds;
+      blocks += model[c].seeded_blocks;
+      if (model[c].longest_low > longest) longest = model[c].longest_low;
+    end
+    return $sformatf(
+        "seeds started by a drop of ps %0d, longest drop %0d samples, blocks with a seed sample %0d",
+        drops, longest, blocks);
+  endfunction
+
   task automatic progress(string phase);
     $display("[%0d] %s: %0d frames, %0d records checked, %0d refits (%0d accepted), %0d errors",
              cycle, phase, frames, records_checked,
@@ -1168,6 +1186,7 @@ module mh_nlp_tb #(
              refit_outcomes[FitAccepted]);
     $display("averages: %0d started, %0d folds, %0d refits of R[0] = 0 from the average, %0d restarts of a channel with one",
              refit_starts, refit_folds, refit_average_only, shaped_restarts);
+    $display("%s", seed_figures());
     $display("reciprocals %0d (%0d stalled cycles), restarts %0d, resets %0d, frames %0d",
              recip_requests, recip_stalled, restarts, resets, frames);
     $display("longest rec_taken to Sout %0d cycles, longest refit alone %0d cycles after its record",
@@ -1410,6 +1429,8 @@ module mh_nlp_tb #(
       $display("%s: refits skipped %0d, flat %0d, rejected %0d, accepted %0d, installed %0d", name,
                model[c].refits[FitSkipped], model[c].refits[FitZero],
                model[c].refits[FitRejected], model[c].refits[FitAccepted], model[c].installs);
+      $display("%s: seeds started by a drop of ps %0d, longest drop %0d samples, blocks with a seed sample %0d",
+               name, model[c].drop_seeds, model[c].longest_low, model[c].seeded_blocks);
       if (model[c].installs == 0) fail($sformatf("%s: no refit was installed", name));
       if (noise_count[c] < MinNoiseSamples) begin
         fail($sformatf("%s: only %0d comfort-noise samples with the gate closed", name,
@@ -1423,6 +1444,7 @@ module mh_nlp_tb #(
         fail($sformatf("%s: %0d comfort-noise samples at full scale", name, noise_saturated[c]));
       end
     end
+    $display("%s", seed_figures());
     if (records_checked == 0) fail("no record checked");
     if (expected.size() != 0) fail("Sout writes still expected at the end");
 
