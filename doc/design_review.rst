@@ -459,9 +459,9 @@ and the refit, and with them every case is within -1.23 to +1.33 dB (seed 1).
 Background after silence, x'Gx precision and unit budgets
 ---------------------------------------------------------
 
-These faults were found after the block had been laid out. The first two
-changed the specified arithmetic, the third the layout constraints and the
-fourth a bound checker.
+These faults were found after the block had been laid out. B1, B2 and B5
+changed the specified arithmetic, B3 the layout constraints and B4 a bound
+checker.
 
 .. list-table::
    :header-rows: 1
@@ -514,3 +514,18 @@ fourth a bound checker.
      - The bounds take the configuration of every record that is not
        missing. The counts stay on adapting records.
      - ``dtd_fine_config``
+   * - B5
+     - Near-end speech in the seed samples after a restart or after digital
+       silence set ``bg`` at the speech level, where it kept qualifying, and
+       the blocks folded it into ``B``. Once the speech stopped, ``bg`` fell
+       with the shift SMOOTH and ``B`` a quarter of the way per block, so a
+       far-end spurt 0.2 s after 0.4 s of speech 25 dB above a -45 dBm0
+       background got comfort noise 8.7 dB (narrowband) and 4.6 dB (wideband)
+       above the background.
+     - Serious
+     - A run of 255 far-quiet samples with ``ps`` more than 9 dB below ``bg``
+       starts the seed again, and a block that holds a seed sample clears
+       ``shaped`` at its refit, so the next qualifying block starts ``B`` and
+       ``S`` from the new level.
+     - ``cng_after_speech`` at the small size and on the model alone at the
+       shipped size in ``selftest``, ``nlp``
