@@ -528,4 +528,7 @@ checker.
        ``shaped`` at its refit, so the next qualifying block starts ``B`` and
        ``S`` from the new level.
      - ``cng_after_speech`` at the small size and on the model alone at the
-       shipped size in ``selftest``, ``nlp``
+       shipped size in ``selftest``, ``nlp`` with seed 2 and ``nlpwide``
+       (seeds started by a drop). With SMOOTH below 7, or speech less than
+       about 16 dB above the background, no seed starts again, and the level
+       takes up to about 240 ms (README known issues)

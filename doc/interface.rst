@@ -1320,12 +1320,16 @@ it is followed directly for its first 128 far-quiet samples (16 ms narrowband,
 
 A seed takes whatever the near end sends for the background, and near-end
 speech in the seed samples stays within 9 dB of the ``bg`` that it has set, so
-it keeps qualifying. Once the speech stops, ``ps`` falls more than 9 dB below
-``bg`` within a few hundred samples, and a run of 255 such samples (32 ms
-narrowband, 16 ms wideband) starts the seed again from the background. The run
-is long so that the dips of ``ps`` over a low-pass background do not start it.
-A background that rises by more than 9 dB is not seeded again. It is followed
-by the slow rise of ``bg``.
+it keeps qualifying. Once the speech stops, ``ps`` falls with its time constant
+of 64 samples and ``bg`` follows it with the shift SMOOTH. With SMOOTH at 7 or
+more, ``bg`` falls slowly enough that ``ps`` drops more than 9 dB below it
+after speech about 16 dB or more above the background, and a run of 255 such
+samples (32 ms narrowband, 16 ms wideband) starts the seed again from the
+background. With a smaller SMOOTH, or after softer speech, no run completes.
+``bg`` then returns to the background by itself, and ``B`` follows it with its
+time constant of 4 blocks. The run is long so that the dips of ``ps`` over a
+low-pass background do not start it. A background that rises by more than
+9 dB is not seeded again. It is followed by the slow rise of ``bg``.
 
 A block that holds a seed sample clears ``shaped`` at its refit, so the first
 block with enough qualifying samples from then on starts ``B`` and ``S`` from
@@ -1334,8 +1338,11 @@ takes the level of a background that appears after digital silence from the
 first block that closes after its seed, which is within 30 ms narrowband and
 20 ms wideband. After near-end speech that a seed took for the background, it
 takes the level of the background from the first block that closes after the
-new seed, which is within 100 ms of the end of speech 25 dB above the
-background on a narrowband channel.
+new seed. At the reset value of SMOOTH (8) that is within 100 ms of the end of
+speech 25 dB above the background on a narrowband channel. Without a new seed
+(SMOOTH below 7, or speech less than about 16 dB above the background) the
+level can take up to about 240 ms after the speech to come within 2 dB of the
+background.
 
 Refit
 ~~~~~
@@ -1348,7 +1355,7 @@ frame, and the blocks of a channel are 80 frames long. The refit runs in the
 background. A block with enough qualifying samples is folded into the channel's
 smoothed autocorrelation ``S`` and its ``bg`` into the smoothed level ``B``,
 and a new fit is computed from ``S`` and installed with the level of ``B``. A
-block with too few qualifying samples changes nothing. The new fit is used
+block with too few qualifying samples changes nothing but ``shaped`` (below). The new fit is used
 from the channel's first record after the next accepted strobe, whatever the
 time at which the refit finishes.
 
