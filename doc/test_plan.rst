@@ -650,10 +650,23 @@ Tests
        for the record's own bit in the cycle of its pulse. At a channel's
        129th far-quiet sample after a restart, the first to which the
        qualifying bound applies, e(n) is about 30 times the background's
-       rms, so the sample must not qualify and ``bg`` hardly moves. A last
+       rms, so the sample must not qualify and ``bg`` hardly moves. One
        phase runs with FADE, ATTACK and RELEASE at zero, and sets MIN_QUALIFY
        at each strobe to the count of the block that the frame will close or
-       one above it. The run fails unless it has gate decisions with ERL +
+       one above it. The last phase takes four channels, two narrowband and
+       two wideband, through near-end speech that a seed takes for the
+       background, gated far-end talk with a fast attack, and a background
+       far below ``bg``, so that runs of 255 drop samples start the seed
+       again. Some runs are broken by one to six missing samples, by up to 40
+       samples of far-end activity or by a restart of the channel. Others are
+       held at 254 or 255 with missing samples until the record that closes
+       the channel's block, so that the close lands on the 255th drop sample
+       or on the first seed sample after it. The bench counts these cases
+       from the model's ``low``, ``seeded`` and seed count, and the run fails
+       unless it has a seed started by a drop, a run that reaches its seed
+       through a missing sample and one through far-end activity, a restart
+       inside a run, and a block closed on each of the two aimed samples. The
+       run also fails unless it has gate decisions with ERL +
        ERLE exactly at THRESHOLD and one below it, and beyond the 16-bit
        range, on records that would otherwise gate, each weight moving in one
        sample with a zero step, blocks closed with their count at MIN_QUALIFY

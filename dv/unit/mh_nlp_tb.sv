@@ -1091,6 +1091,275 @@ module mh_nlp_tb #(
     progress(label);
   endtask
 
+  // Drop runs
+
+  localparam int DropChannels = 4;
+  localparam int DropFrames = 2000;
+
+  // Stages of a drop channel
+  localparam int StageSpeech = 0;
+  localparam int StageTalk = 1;
+  localparam int StageQuiet = 2;
+  localparam int StageAfter = 3;
+  localparam int StageTail = 4;
+
+  // What breaks into a drop run
+  localparam int BreakAim = 0;
+  localparam int BreakMissing = 1;
+  localparam int BreakFar = 2;
+  localparam int BreakRestart = 3;
+  localparam int BreakAimSeed = 4;
+  localparam int BreakNone = 5;
+  localparam int BreakKinds = 6;
+
+  int drop_channel[DropChannels];
+  int drop_stage[DropChannels];
+  int drop_left[DropChannels];
+  int drop_break[DropChannels];
+  int drop_target[DropChannels];
+  int drop_runs[DropChannels];
+  real drop_speech[DropChannels];
+  bit drop_restart[DropChannels];
+  bit drop_held_missing[DropChannels];
+  bit drop_held_far[DropChannels];
+  longint drop_seeds_start;
+  longint drop_broken[BreakKinds];
+  longint drop_seeds_through[BreakKinds];
+  longint drop_aim_holds;
+
+  function automatic void drop_clear(int index);
+    drop_held_missing[index] = 1'b0;
+    drop_held_far[index] = 1'b0;
+  endfunction
+
+  // Background, speech or far-end talk, with the break of the run laid over it
+  function automatic plan_t drop_record(int index, bit subframe);
+    plan_t plan;
+    int channel;
+    int low;
+    real value;
+    channel = drop_channel[index];
+    low = model[channel].fresh ? 0 : model[channel].low;
+    value = background(channel);
+    plan.in.far = 1'b0;
+    plan.in.missing = 1'b0;
+    case (drop_stage[index])
+      StageSpeech: value += drop_speech[index] * gauss();
+      StageTalk, StageTail: plan.in.far = 1'b1;
+      StageQuiet: begin
+        case (drop_break[index])
+          // Hold the run at 254 with missing samples until the record that closes the block
+          BreakAim: begin
+            if (low == DropRun - 1 && !model[channel].closes_now()) begin
+              plan.in.missing = 1'b1;
+              drop_aim_holds++;
+            end
+          end
+          // Hold it at 255 instead, so that the close lands on the first seed sample
+          BreakAimSeed: begin
+            if (low == DropRun && !model[channel].closes_now()) begin
+              plan.in.missing = 1'b1;
+              drop_aim_holds++;
+            end
+          end
+          BreakMissing: begin
+            if (low >= drop_target[index] && drop_left[index] > 0) begin
+              plan.in.missing = 1'b1;
+              drop_left[index]--;
+            end
+          end
+          BreakFar: begin
+            if (low >= drop_target[index] && drop_left[index] > 0) begin
+              plan.in.far = 1'b1;
+              drop_left[index]--;
+            end
+          end
+          BreakRestart: if (low >= drop_target[index]) drop_restart[index] = 1'b1;
+          BreakNone: ;
+          default: ;
+        endcase
+      end
+      default: ;
+    endcase
+
+    plan.channel = channel;
+    plan.subframe = subframe;
+    plan.wideband = wideband[channel];
+    plan.in.wideband = wideband[channel];
+    plan.in.e = clamp16(value);
+    plan.in.d = plan.in.missing ? 16'sh0 : clamp16(value + (plan.in.far ? 3000.0 * gauss() : 0.0));
+    plan.in.disabled = 1'b0;
+    plan.in.off = 1'b0;
+    plan.in.dt = 1'b0;
+    plan.in.erl = 16'sh0600;
+    plan.in.erle = 16'sh1E00;
+    return plan;
+  endfunction
+
+  // Count the breaks from the model, then move the stage on
+  function automatic void drop_note(int index, int low_before, longint seeds_before,
+                                    longint closed_before, bit missing, bit far);
+    int channel;
+    bit ended;
+    bit done;
+    channel = drop_channel[index];
+    ended   = model[channel].drop_seeds != seeds_before;
+
+    // Note a break in the middle of a run
+    if (missing && low_before > 0 && low_before < DropRun - 1) begin
+      if (!drop_held_missing[index]) drop_broken[BreakMissing]++;
+      drop_held_missing[index] = 1'b1;
+    end
+    if (far && low_before > 0 && low_before < DropRun) begin
+      if (!drop_held_far[index]) drop_broken[BreakFar]++;
+      drop_held_far[index] = 1'b1;
+    end
+
+    // Note the end of the run
+    if (ended) begin
+      if (drop_held_missing[index]) drop_seeds_through[BreakMissing]++;
+      if (drop_held_far[index]) drop_seeds_through[BreakFar]++;
+      if (model[channel].closed_frame != closed_before) drop_broken[BreakAim]++;
+      drop_clear(index);
+    end else if (!model[channel].fresh && model[channel].low == 0) begin
+      drop_clear(index);
+    end
+    if (low_before == DropRun && !missing && model[channel].seeded &&
+        model[channel].closed_frame != closed_before)
+      drop_broken[BreakAimSeed]++;
+
+    // Move the stage on
+    if (drop_stage[index] != StageQuiet && drop_left[index] > 0) drop_left[index]--;
+    case (drop_stage[index])
+      StageSpeech: begin
+        if (drop_left[index] == 0) begin
+          drop_stage[index] = StageTalk;
+          drop_left[index]  = draw_range(30, 100);
+        end
+      end
+      StageTalk: begin
+        if (drop_left[index] == 0) begin
+          drop_stage[index] = StageQuiet;
+          drop_break[index] = (drop_runs[index] + index) % BreakKinds;
+          drop_runs[index]++;
+          drop_target[index] = draw_range(20, 200);
+          drop_left[index] = (drop_break[index] == BreakMissing) ?
+              draw_range(1, 6) : (drop_break[index] == BreakFar) ? draw_range(1, 40) : 0;
+        end
+      end
+      StageQuiet: begin
+        done = (drop_break[index] == BreakAimSeed) ? low_before == DropRun && !missing : ended;
+        if (done && chance(500)) begin
+          drop_stage[index] = StageSpeech;
+          drop_left[index]  = draw_range(160, 320);
+        end else if (done) begin
+          drop_stage[index] = StageAfter;
+          drop_left[index]  = draw_range(150, 300);
+        end
+      end
+      StageAfter: begin
+        if (drop_left[index] == 0) begin
+          drop_stage[index] = StageTail;
+          drop_left[index]  = draw_range(40, 120);
+        end
+      end
+      default: if (drop_left[index] == 0) drop_restart[index] = 1'b1;
+    endcase
+  endfunction
+
+  task automatic drop_offer(int index, bit subframe);
+    plan_t plan;
+    int channel;
+    int low_before;
+    longint seeds_before;
+    longint closed_before;
+    channel = drop_channel[index];
+    low_before = model[channel].fresh ? 0 : model[channel].low;
+    seeds_before = model[channel].drop_seeds;
+    closed_before = model[channel].closed_frame;
+    plan = drop_record(index, subframe);
+    offer(plan, 8);
+    drop_note(index, low_before, seeds_before, closed_before, plan.in.missing, plan.in.far);
+  endtask
+
+  // One frame: restarts asked for, the strobe, then both rounds
+  task automatic drop_frame();
+    bit [31:0] restart;
+    int channel;
+    restart = 32'h0;
+    for (int i = 0; i < DropChannels; i++) begin
+      if (!drop_restart[i]) continue;
+      channel = drop_channel[i];
+      if (!model[channel].fresh && model[channel].low > 0 && model[channel].low < DropRun)
+        drop_broken[BreakRestart]++;
+      restart[channel] = 1'b1;
+      drop_restart[i]  = 1'b0;
+      drop_clear(i);
+      drop_stage[i] = StageSpeech;
+      drop_left[i]  = draw_range(160, 320);
+    end
+    strobe(restart, next_enable, next_gate, next_ramp, next_back, next_cng, draw_range(0, 40));
+    repeat (draw_range(0, 4)) tick();
+    for (int i = 0; i < DropChannels; i++) drop_offer(i, 1'b0);
+    for (int i = 0; i < DropChannels; i++) if (wideband[drop_channel[i]]) drop_offer(i, 1'b1);
+  endtask
+
+  task automatic phase_drops(int count);
+    bit [31:0] restart;
+    int channel;
+
+    // Take every other channel off the bus, and restart the drop channels
+    restart = 32'h0;
+    next_enable = 32'h0;
+    for (int c = 0; c < NUM_CHANNELS; c++) enabled[c] = 1'b0;
+    drop_seeds_start = 0;
+    for (int i = 0; i < DropChannels; i++) begin
+      channel = (NUM_CHANNELS > DropChannels) ? (i * NUM_CHANNELS) / DropChannels + 3 : i;
+      drop_channel[i] = channel;
+      enabled[channel] = 1'b1;
+      wideband[channel] = (i >= DropChannels / 2);
+      disabled[channel] = 1'b0;
+      nlp_off[channel] = 1'b0;
+      back_kind[channel] = chance(500) ? BackColoured : BackWhite;
+      back_level[channel] = 10.0 ** (real'(draw_range(100, 200)) / 100.0);
+      back_state[channel][0] = 0.0;
+      back_state[channel][1] = 0.0;
+      drop_speech[i] = real'(draw_range(1500, 5000));
+      drop_stage[i] = StageSpeech;
+      drop_left[i] = draw_range(160, 320);
+      drop_runs[i] = 0;
+      drop_restart[i] = 1'b0;
+      drop_clear(i);
+      drop_seeds_start += model[channel].drop_seeds;
+      restart[channel] = 1'b1;
+      next_enable[channel] = 1'b1;
+    end
+    foreach (drop_broken[k]) drop_broken[k] = 0;
+    foreach (drop_seeds_through[k]) drop_seeds_through[k] = 0;
+    drop_aim_holds = 0;
+
+    // Use the reset settings with a fast attack, so that gated records play the fitted noise
+    next_gate = 32'h0400_1200;
+    next_ramp = 32'h0800_4000;
+    next_back = 32'h0040_0008;
+    strobe(restart, next_enable, next_gate, next_ramp, next_back, next_cng, 0);
+
+    // Run the channels through speech, far-end talk and drops
+    for (int f = 0; f < count; f++) begin
+      drop_frame();
+      if ((f + 1) % 400 == 0) progress("drop runs");
+    end
+    progress("drop runs");
+  endtask
+
+  // Drop seeds of the drop channels since the phase began
+  function automatic longint drop_seeds_now();
+    longint total;
+    total = -drop_seeds_start;
+    for (int i = 0; i < DropChannels; i++) total += model[drop_channel[i]].drop_seeds;
+    return total;
+  endfunction
+
   task automatic run_nlp();
     int scale;
 
@@ -1169,6 +1438,9 @@ module mh_nlp_tb #(
     phase_traffic("zero steps and qualifying edges", 150 * scale, 8, 0);
     qualify_edges = 1'b0;
 
+    // Speech, far-end talk and drops of ps on a few channels, with each kind of break in a run
+    phase_drops(DropFrames);
+
     // Drain
     strobe(32'h0, next_enable, next_gate, next_ramp, next_back, next_cng, 0);
     repeat (RefitBudget + 10) tick();
@@ -1207,6 +1479,25 @@ module mh_nlp_tb #(
     if (shaped_restarts == 0) fail("no channel with an average was restarted");
     if (recip_requests == 0) fail("the reciprocal port was never used");
     if (refits_alone == 0) fail("no refit ended with no record after it");
+    $display("drop runs: %0d seeds started by a drop, %0d runs with a missing sample (%0d of them seeded), %0d with far-end activity (%0d seeded), %0d restarted",
+             drop_seeds_now(), drop_broken[BreakMissing], drop_seeds_through[BreakMissing],
+             drop_broken[BreakFar], drop_seeds_through[BreakFar], drop_broken[BreakRestart]);
+    $display("drop runs: blocks closed on the 255th drop sample %0d, on the first seed sample after it %0d, %0d records held for them",
+             drop_broken[BreakAim], drop_broken[BreakAimSeed], drop_aim_holds);
+    for (int i = 0; i < DropChannels; i++) begin
+      $display("drop channel %0d: %0d runs, %0d seeds started by a drop, %0d blocks with a seed sample",
+               drop_channel[i], drop_runs[i], model[drop_channel[i]].drop_seeds,
+               model[drop_channel[i]].seeded_blocks);
+    end
+    if (drop_seeds_now() == 0) fail("no seed was started by a drop of ps");
+    if (drop_seeds_through[BreakMissing] == 0)
+      fail("no drop run went on to a seed through a missing sample");
+    if (drop_seeds_through[BreakFar] == 0)
+      fail("no drop run went on to a seed through far-end activity");
+    if (drop_broken[BreakRestart] == 0) fail("no channel was restarted in a drop run");
+    if (drop_broken[BreakAim] == 0) fail("no block closed on the 255th drop sample");
+    if (drop_broken[BreakAimSeed] == 0)
+      fail("no block closed on the first seed sample after a drop run");
     $display("port timing checked on %0d records, %0d sixth-order refits and %0d fit stores, %0d of them against a restart",
              timing_checked, exact_refits, stores_checked, restarts_in_store);
     $display("results in the cycle of rec_taken: far %0d, detector %0d, tone %0d",
