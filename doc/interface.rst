@@ -1160,7 +1160,8 @@ The processor keeps, per channel:
      - Far-quiet samples since the last seed start (below), saturating at 255
    * - ``low``
      - 8-bit unsigned
-     - Consecutive far-quiet samples with ``ps`` more than 9 dB below ``bg``
+     - Far-quiet samples with ``ps`` more than 9 dB below ``bg`` since the last
+       far-quiet sample that was not
    * - ``seeded``
      - 1 bit
      - The current 10 ms block holds a seed sample
@@ -1299,8 +1300,9 @@ far-quiet when the far end has been inactive for at least L consecutive
 samples, so no echo is left in e(n). The first 128 far-quiet samples after the
 seed starts are seed samples, in which ``bg`` follows ``ps`` directly. A
 restart starts the seed, and so does a far-quiet sample that leaves ``bg``
-below 2^10 or ends a run of 255 consecutive far-quiet samples with ``ps`` more
-than 9 dB below ``bg``. After the seed a far-quiet sample qualifies as background when ``ps`` is no more than eight times ``bg`` (9 dB
+below 2^10 or ends a run of 255 far-quiet samples with ``ps`` more than 9 dB
+below ``bg``. Only a far-quiet sample that is not that far below breaks the run.
+Far-end activity and missing samples hold it, as they hold ``bg``. After the seed a far-quiet sample qualifies as background when ``ps`` is no more than eight times ``bg`` (9 dB
 above it). Qualifying samples move ``bg`` toward ``ps`` with the shift SMOOTH,
 and a far-quiet sample above that bound, which is near-end speech or a rise of
 the background, raises ``bg`` by about 1/4096 per sample. The background never
