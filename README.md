@@ -150,7 +150,7 @@ needs Icarus Verilog.
 is simulated once) with `make formal` and `make mutants` alongside, then
 `make coverage` on the runs that the tests left. `slot_2000` is listed in
 `COV_PLAIN` and runs on its plain binary there, because instrumentation about
-doubles its 432 s of CPU, so it adds no coverage data. The twelve long runs of
+doubles its 432 to 722 s of CPU, so it adds no coverage data. The thirteen long runs of
 `COV_USER` run on binaries with cover points alone, because the other runs
 reach every line and branch that they reach (the test plan gives the
 comparison). The line-coverage binaries are compiled at -O1 and linked with
@@ -166,10 +166,13 @@ known issues below. Both lists are empty at present.
 | Output slot against the slot table, same run | exactly one frame plus a per-channel constant after the strobe | 0 cycles from the slot table `T0 + SLOT_FIRST + (2c + s) * SLOT_PITCH` on every delivered beat, each with the sample that the model places in that slot | `make test` (`slot_2000`) |
 | Frame load, 32 wideband channels | within 36,000 of the 48,000 cycles | 33,976 cycles in each of four frames, which is 32,768 cycles for the 65,536 tap updates and 1,208 of overhead | `make test` (`frame_load_wb`) |
 | Frame load of every frame at the shipped size, any mode mix | within 36,000 of the 48,000 cycles | largest 22,423 cycles over the 2,001 frames of `slot_2000` and 33,976 in `mode_switch_all`, each frame checked through `STATUS` and `FRAME_LOAD` | `make test` (`slot_2000`, `mode_switch_all`, `basic@ship`, `frame_load_wb`) |
-| ERLE after 1 s, white noise, sparse paths, ERL 6 to 20 dB, 10 to 40 ms delay, near-end noise 50 dB below the far end | at least 30 dB after 1 s of white-noise far end | 34.7 to 41.4 dB (lowest 10 ms window after 1 s, four channels). The conventional ratio of Sin power to error power, which the noise caps, averages 28.8 to 40.7 dB over the same windows | `make test` (`erle`) |
-| Fixed point against floating-point IPNLMS | within 1 dB of a floating-point IPNLMS at every 10 ms | 0.61 dB largest difference over the 469 windows of 480 that carry echo. The first 1 to 4 windows of each channel end before its echo arrives and are not compared | `make test` (`erle`, `ipnlms_float`) |
+| ERLE after 1 s, white noise at -11.9 dBm0, sparse paths, ERL 6 to 20 dB, 10 to 40 ms delay, near-end noise 50 dB below the far end | at least 30 dB after 1 s of white-noise far end | 34.7 to 41.5 dB (lowest 10 ms window after 1 s, four channels). The conventional ratio of Sin power to error power, which the noise caps, averages 28.8 to 40.7 dB over the same windows | `make test` (`erle`) |
+| The same at a -25 dBm0 far end, ERL 6, 12, 15 and 20 dB | at least 30 dB after 1 s of white-noise far end | 34.3 to 40.1 dB (lowest window after 1 s, four channels), conventional ratio 29.3 to 39.9 dB | `make test` (`erle_low`, seed 3) |
+| Fixed point against floating-point IPNLMS | within 1 dB of a floating-point IPNLMS at every 10 ms | 0.16 dB largest difference over the 469 windows of 480 that carry echo at -11.9 dBm0, and 0.40 dB over 509 of 520 at -25 dBm0. The first 1 to 4 windows of each channel end before its echo arrives and are not compared. Windows whose floating-point residual is below one squared sample unit, which the specification leaves out, are compared as well | `make test` (`erle`, `erle_low`, `ipnlms_float`, `ipnlms_float_low`) |
 | Comfort-noise level against the near-end background, ERL 6 dB, far-end spurts | within 2 dB of the measured near-end background | -0.13 to +0.74 dB (two narrowband and two wideband channels) | `make test` (`cng_level`) |
-| Comfort-noise level over quiet and low-pass backgrounds, -80 to -40 dBm0, white or through a one-pole filter at 0.9 or 0.99, far-end spurts | within 2 dB of the measured near-end background | -1.23 to +1.33 dB over the 24 cases (12 narrowband and 12 wideband channels) | `make test` (`cng_level_low`) |
+| Comfort-noise level over quiet and low-pass backgrounds, -80 to -40 dBm0, white or through a one-pole filter at 0.9 or 0.99, far-end spurts | within 2 dB of the measured near-end background | -1.26 to +1.37 dB over the 24 cases (12 narrowband and 12 wideband channels) | `make test` (`cng_level_low`) |
+| Comfort-noise level for a -45 dBm0 background that appears after 1 s of digital silence, from 0.5 s after it | within 2 dB of the measured near-end background | +0.02 dB narrowband, +0.03 dB wideband | `make test` (`cng_after_silence`) |
+| Comfort-noise level in the first far-end spurt 0.2 s after 0.4 s of near-end speech at -20 dBm0 that a seed took for the background, -45 dBm0 background | within 2 dB of the measured near-end background | +0.05 dB narrowband and +0.21 dB wideband at 2 channels of 8 taps, the same on the reference model alone at 512 and 1,024 taps. Later spurts -0.21 to -0.24 dB | `make test` (`cng_after_speech`, `selftest`) |
 | Comfort-noise shape, normalized lags 1 and 2 against the background | none (the test allows 0.1) | 0.079 largest difference | `make test` (`cng_level`) |
 | Refit end after the closing record | no more than 1,000 cycles (specification) | at most 249 cycles in the processor bench with the reciprocal timing of the block, within the 254 cycles that the specification derives. Under random reciprocal stalls the bench saw up to 259 | `make test` (`nlp`) |
 | Sixth-order refit from its start | 238 cycles plus one for each cycle that a request waits (specification) | exactly that on all 775 sixth-order fits of two seeds | `make test` (`refit`) |
@@ -188,15 +191,15 @@ known issues below. Both lists are empty at present.
 | Tones 150 Hz off, 7 dB under the threshold or 25 ms long, and reversals every 300 or 600 ms | none | no ANSWER for the first three and no REVERSAL for the last two | `make test` (`tone_reject`) |
 | Tone frequency offset | REVERSAL below 25 Hz off between consecutive blocks and below 12.5 Hz across a bridged block (specification) | REVERSAL 9.9 ms after a reversal at 2120 Hz (block edge) and 14.9 ms after one at 2110 Hz (bridged), ANSWER at 2080 Hz, each as the model decides | `make test` (`tone_detect`) |
 | dB conversion of the ERL and ERLE statistics | within 0.08 dB of 10 log10(U/V) inside the Q8.8 range (specification) | 0.0711 dB worst over 679,708 input pairs that bound the error of every 46-bit pair, in the model that the block matches bit for bit | `make test` (`selftest`) |
-| `make test` on 8 cores | 10 minutes | Not met. Not measured alone on this tree, but `slot_2000` alone took 432 s of CPU on one thread in the CI run below, and the builds come before it | `make test` |
-| Whole CI run | half an hour | Not met on two cores. 37.5 minutes and 74.7 CPU-minutes (4,341 s user, 139 s system) on cores 0 and 1, with an empty HOME, 75 passed and 0 failed, while a layout run used the other six cores (not an idle machine). `slot_2000` took 432 s of CPU in it. The earlier tree with 65 tests took 45.6 minutes and 90.7 CPU-minutes on cores 0 and 1 of an otherwise idle machine | `time taskset -c 0,1 bash .ci/run` |
+| `make test` on 8 cores | 10 minutes | Not met. Not measured alone on this tree, but `slot_2000` alone takes 432 to 722 s of CPU on one thread (the lower figure beside one layout run, the higher in the CI run below), and the builds come before it | `make test` |
+| Whole CI run | half an hour | Not met. 78.7 minutes and 151 CPU-minutes (8,818 s user, 238 s system) on cores 0 and 1, with an empty HOME, 77 tests and the three float and comfort-noise checks passed, while two detailed routers ran on the other six cores and held 22 of the 24 GB (not an idle machine). `slot_2000` took 722 s of CPU in it, against 432 s beside one layout run before. The tree with 65 tests took 45.6 minutes and 90.7 CPU-minutes on cores 0 and 1 of an otherwise idle machine. The current list has not been timed on an idle machine | `time taskset -c 0,1 bash .ci/run` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 reported gone (its line was rewritten), of 31 rows | `make mutants` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
-| RTL line and branch coverage | 90% | 99.2% lines (794 of 800), 98.5% branches (934 of 948), over every test except `slot_2000` and the twelve runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
+| RTL line and branch coverage | 90% | 99.3% lines (796 of 802), 98.6% branches (941 of 954), over every test except `slot_2000` and the thirteen runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
 | Cover points of the test plan | every point hit | 82 of 82 hit over every test except `slot_2000` | `make coverage` |
-| Cells and RAM macros, full size | none | 259,136 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
-| Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +513 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata[11]`, through the unbuffered `rst_n` net, and +1,033 ps from a register or macro (a multiply product in mh_tone), 0 of 37,125 endpoints failing | `make synth` |
-| Netlist at 2 channels of 8 taps, `basic` against the reference model | passes one top-level test | passes on the current tree, on 150,585 cells with 12 fakeram_256x64 (the count of the synthesis statistics, submodules included), 30 beats compared, 0 slot variation | `make gate` |
+| Cells and RAM macros, full size | none | 263,830 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
+| Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +466.7 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata`, through the unbuffered `rst_n` net, and +994.5 ps from a register or macro (a multiply product in mh_tone), 0 of 37,213 endpoints failing | `make synth` |
+| Netlist at 2 channels of 8 taps, `basic` against the reference model | passes one top-level test | passes on the current RTL, on 155,314 cells with 12 fakeram_256x64 (the count of the synthesis statistics, submodules included), 30 beats compared, 0 slot variation | `make gate` |
 | Netlist reset from unknown state in Icarus | leaves reset with every control output known | after one reset cycle, all seven control outputs known in the first cycle after reset and in the 207 cycles checked after it, and an APB read in that first cycle completes | `make gate` |
 
 The ERLE figure is echo power over residual echo power, with the near-end noise
@@ -219,53 +222,80 @@ Comfort noise plays on every undisturbed processor channel, with 1,014 to 2,354
 samples with the gate closed and 918 to 2,191 with comfort noise alone on the
 five that ran all 2,000 frames undisturbed.
 
-Synthesis by unit, at the slow corner before placement (`make synth`), run
-before the changes that the known issues list as proved equal:
+Synthesis by unit, at the slow corner before placement (`make synth`):
 
 | Unit | Cells | Macros | Worst slack | Worst slack from a register or macro |
 | --- | --- | --- | --- | --- |
-| mh_frame | 50,622 | 0 | +1,034 ps | +1,713 ps |
-| mh_mem | 6,151 | 32 | +1,095 ps | +1,839 ps |
-| mh_filt | 25,856 | 0 | +1,109 ps | +1,109 ps |
-| mh_norm | 37,950 | 0 | +1,044 ps | +1,255 ps |
-| mh_dtd | 14,804 | 1 | +1,058 ps | +1,513 ps |
-| mh_tone | 26,944 | 1 | +1,024 ps | +1,033 ps |
-| mh_nlp | 36,447 | 3 | +817 ps | +1,281 ps |
-| mh_regs | 60,362 | 0 | +946 ps | +1,485 ps |
+| mh_frame | 50,622 | 0 | +1,034 ps | +1,729 ps |
+| mh_mem | 6,121 | 32 | +1,129 ps | +1,839 ps |
+| mh_filt | 29,897 | 0 | +1,131 ps | +1,131 ps |
+| mh_norm | 38,292 | 0 | +1,062 ps | +1,255 ps |
+| mh_dtd | 14,804 | 1 | +1,026 ps | +1,513 ps |
+| mh_tone | 26,982 | 1 | +995 ps | +995 ps |
+| mh_nlp | 36,594 | 3 | +806 ps | +1,264 ps |
+| mh_regs | 60,518 | 0 | +948 ps | +1,445 ps |
 
-Layout by unit on ASAP7 at 2.604 ns, corners WC and BC (`make pnr`). The whole
-block at 2 channels of 64 taps still has 131,089 cells, because its datapaths
-do not shrink with the channel count, so the units are laid out one by one.
-mh_frame and mh_regs run at 16 channels and every other unit at the shipped
-size.
+Layout by unit on ASAP7 at 2.604 ns, corners WC and BC (`make pnr`), with the
+one `syn/config.mk` and `syn/constraint.sdc`. The whole block at 2 channels of
+64 taps still has more than 130,000 cells, because its datapaths do not shrink
+with the channel count, so the units are laid out one by one. mh_frame and
+mh_regs run at 16 channels and every other unit at the shipped size. Every row below was
+laid out on the current RTL of its unit and the current constraints. mh_mem was
+laid out before the feed-through arrival times below were added to the
+constraint file. It has no such port, and it receives the same constraints
+from either file.
 
 | Unit | Size | Cells | Macros | Area | Utilization | WC setup | WC hold | BC setup | BC hold | Routed nets | DRC |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| mh_filt | shipped | 25,855 | 0 | 3,411 um2 | 42.6% | +726 ps | +53 ps | +1,078 ps | +23 ps | 25,941 of 25,941 | 0 |
-| mh_frame | 16 channels | 25,907 | 0 | 3,689 um2 | 41.7% | +297 ps | +95 ps | +803 ps | +46 ps | 25,821 of 25,821 | 0 |
-| mh_tone | shipped | 27,475 | 1 | 4,281 um2 | 42.6% | +169 ps | +79 ps | +356 ps | +18 ps | 27,725 of 27,725 | 0 |
-| mh_dtd | shipped | 13,219 | 1 | 2,575 um2 | 40.7% | +313 ps | +59 ps | +423 ps | +7 ps | 13,487 of 13,487 | 0 |
-| mh_norm | shipped | 36,654 | 0 | 4,959 um2 | 40.8% | +77 ps | +56 ps | +428 ps | +25 ps | 37,036 of 37,036 | 0 |
-| mh_nlp | shipped | 32,651 | 3 | 6,557 um2 | 40.3% | +334 ps | +49 ps | +427 ps | +29 ps | 32,999 of 32,999 | 0 |
-| mh_regs | 16 channels | 33,646 | 0 | 4,881 um2 | 41.3% | +184 ps | +63 ps | +367 ps | +39 ps | 33,806 of 33,806 | 0 |
+| mh_dtd | shipped | 13,382 | 1 | 2,592 um2 | 40.7% | +213.2 ps | +61.1 ps | +314.0 ps | +6.9 ps | 13,655 of 13,655 | 0 |
+| mh_filt | shipped | 28,051 | 0 | 3,781 um2 | 40.6% | +107.5 ps | +16.3 ps | +162.0 ps | +18.9 ps | 28,133 of 28,133 | 0 |
+| mh_frame | 16 channels | 24,830 | 0 | 3,606 um2 | 40.8% | +58.9 ps | +38.4 ps | +313.3 ps | +29.4 ps | 24,751 of 24,751 | 0 |
 | mh_mem | shipped | 11,098 | 32 | 109,725 um2 | 65.3% | +58.7 ps | +35.7 ps | +591.2 ps | +16.1 ps | 12,395 of 12,395 | 0 |
+| mh_nlp | shipped | 33,023 | 3 | 6,603 um2 | 40.3% | +117.4 ps | +36.4 ps | +249.5 ps | +24.9 ps | 33,387 of 33,387 | 0 |
+| mh_norm | shipped | 37,146 | 0 | 5,021 um2 | 40.7% | +50.7 ps | +54.7 ps | +247.7 ps | +30.3 ps | 37,521 of 37,521 | 0 |
+| mh_regs | 16 channels | 33,583 | 0 | 4,889 um2 | 41.4% | +89.3 ps | +64.9 ps | +322.2 ps | +41.0 ps | 33,740 of 33,740 | 0 |
+| mh_tone | shipped | 24,993 | 1 | 4,109 um2 | 40.4% | +206.9 ps | +56.8 ps | +307.9 ps | +7.2 ps | 25,249 of 25,249 | 0 |
+
+Every unit port has its own minimum and maximum delay, measured from the clock
+at a flop of the unit. A few unit outputs follow unit inputs through logic
+alone (`rec_ready` to `rec_taken` in mh_filt, the idle flags to `rec_ready` in
+mh_norm, `nlp_busy` to `frame_accept` and `engine_busy` in mh_frame,
+`cfg_tone_enable` to `tone_disable` in mh_tone and `engine_busy` to the APB
+read data in mh_regs, for example). Each such port has its own arrival time in
+the constraint file, split along its chain, so the units on either side and the
+path through share one cycle and every part of it is timed after layout. The
+constraints hold no timing exception.
+
+mh_mem runs at 65% utilization with repair margins of 150 ps for setup and
+80 ps for hold, which `syn/config.mk` gives with their reason, because its
+routed clock reaches the macros later than the global-route estimate that the
+repairs time with. Every other unit repairs hold with a 15 ps margin. A
+detailed router took up to 13 GB.
 
 ## Known issues
 
 The items below are open in release 1.0. None of them is a failing test, a
 corruption of data or a hang.
 
-- `cng_level_low` passes with seed 1, the seed of the test list, with 0.67 dB
-  to spare. Seeds 2 and 3, which are not in the list, gave -0.77 to +1.56 dB
-  and -0.64 to +2.08 dB, so seed 3 misses the target by 0.08 dB in the
-  narrowband case at -70 dBm0 with a pole at 0.99, where `B/4096` of the fits
-  played reads 1.36 dB above the background. Over such a background 0.8 s
-  holds few independent stretches, and the differences of the cases with a
-  pole at 0.99 scatter by about 1 dB (standard deviation) over the three
-  seeds. `cng_check` holds the power of every well-conditioned fit to 0.5 dB
-  of `B/4096`, so the scatter comes from `B` and from the measured powers,
-  not from the filter arithmetic. No change that gives a margin on every
-  seed has been found yet.
+- `cng_level_low` passes with seed 1, the seed of the test list, with 0.63 dB
+  to spare. Seed 3, which is not in the list, misses the target by 0.09 dB in
+  the narrowband case at -70 dBm0 with a pole at 0.99. Over such a background
+  0.8 s holds few independent stretches, and the differences of the cases
+  with a pole at 0.99 scatter by about 1 dB (standard deviation) over seeds 1
+  to 3. `cng_check` holds the power of every well-conditioned fit to 0.5 dB of
+  `B/4096`, so the scatter comes from `B` and from the measured powers, not
+  from the filter arithmetic. No change that gives a margin on every seed has
+  been found yet.
+- Comfort noise after near-end speech that a seed took for the background
+  (speech from a channel's restart, or right after digital silence) misses
+  the 2 dB target for up to about 240 ms after the speech when SMOOTH is
+  below 7 or the speech is less than about 16 dB above the background. No new
+  seed starts then, so `bg` returns by itself and `B` follows it with its time
+  constant of 4 blocks, and a far-end spurt that begins sooner plays comfort
+  noise above the background. At the reset SMOOTH, after speech 25 dB above
+  the background, the level is within 2 dB in under 100 ms
+  (`cng_after_speech`). The figures come from runs of the reference model
+  alone, not from a test of the list.
 - `make test` misses the ten-minute aim, because `slot_2000` alone takes
   about 430 s of CPU on one thread after the builds. A profile of it puts 1.6% in
   Verilator's assertion-control query, which Verilator makes once per group of
@@ -274,52 +304,13 @@ corruption of data or a hang.
   the RTL, where the per-cycle loops over every channel in mh_regs, mh_norm,
   mh_dtd and mh_mem are the largest share.
   Two Verilator threads cost about four times the CPU, so they are not used.
-- The whole CI run misses its half-hour aim on two cores, where it took 37.5
-  minutes and 75 CPU-minutes beside a layout run. It has not been timed on an
-  idle machine since the test list grew from 65 to 75 tests.
-- Layout has passed for every unit, with mh_frame and mh_regs at 16 channels.
-  mh_filt, mh_tone and mh_frame were timed with port budgets from the ideal
-  clock edge.
-  mh_dtd passed on its second attempt, after its first missed hold at BC on
-  three macro address pins by up to 5.1 ps, because routing lowered the hold
-  slack below the estimate that the repairs had met. The flow now repairs hold
-  with a 15 ps margin for every unit but mh_mem. Paths that pass
-  straight through a unit (`rec_ready` to `rec_taken` in mh_filt) are false
-  paths in the unit runs and are timed only by `make synth`.
-  mh_nlp was laid out again on its current RTL, with the comfort-noise change
-  and the configuration copy that gives its configuration inputs a register
-  before the record datapath. Before that copy, the synthesis of mh_nlp alone
-  gave -155 ps at the slow corner from `cfg_nlp_gate` to the gain weight under
-  the unit run's half-period input budget, and with it +361 ps. mh_regs,
-  mh_norm, mh_dtd and mh_tone were laid out before their register fields were
-  named and before `mh_dtd_flags` was split from mh_dtd. After the layouts,
-  widths and fields were also named in mh_dtd and its submodules, mh_tone,
-  mh_nlp with its path and refit modules, mh_filt_lane, mh_frame and mh_lec,
-  and mh_norm now loads a channel's state through one indexed write. A Yosys
-  equivalence check (`equiv_make`, `equiv_simple` and `equiv_induct`) of each
-  changed module against its earlier RTL proved every cell equal at the
-  shipped size, and mh_frame and mh_lec also at 16 channels, so every row
-  stands on the current RTL. The check was run by hand and is not a make
-  target.
-- mh_mem passed layout once its repairs were given wide margins. Its first run
-  ended at -399 ps setup at WC after clock-tree synthesis, because its flops
-  were clocked up to 1.26 ns after the edge and 650 ps after its macros while
-  the port budgets started at the ideal edge. Later runs measure every port budget from the clock at a
-  flop of the unit and place the 32 macros in two facing rows. With the flow's
-  15 ps hold margin, the routed result then missed setup at WC by 52.0 ps and
-  hold by 51.9 ps at WC and 38.0 ps at BC on macro data and address pins,
-  because the routed clock reached the macros about 40 ps later, against their
-  driving flops, than the global-route estimate that the repairs had timed
-  with. With margins of 100 ps for setup and 80 ps for hold, hold was met at
-  both corners once routed, but setup at WC missed by 4.3 ps on two endpoints,
-  from the `job_channel` input through the 32-way fill-count select to
-  `gap_full_reg`, where it had +95.6 ps after global routing. With a 150 ps
-  setup margin (`syn/config.mk`) it passes with the figures of the table.
-  mh_mem runs at 65% utilization, and its detailed router took 51 minutes on
-  six threads beside other work, at a 12.9 GB peak.
-- mh_norm passed once its route was run again alone from the global route of
-  the earlier run, which the out-of-memory killer had stopped at 12 GB beside
-  another router and a CI run. Its detailed router took 11 GB.
+- The whole CI run misses its half-hour aim on two cores. Its one timing on
+  the current test list took 78.7 minutes and 151 CPU-minutes beside two
+  detailed routers. That run was not on an idle machine, and `slot_2000`
+  took 722 s of CPU in it against 432 s beside one layout run, so the
+  machine's load raised the figure. The
+  tree with 65 tests took 45.6 minutes and 90.7 CPU-minutes on an idle
+  machine. The current list has not been timed on an idle machine.
 
 ## Limitations
 
@@ -350,6 +341,13 @@ These weaknesses were found and are not fixed.
   the quiet count needs L more. Pauses shorter than about 128 ms therefore never
   update the comfort-noise fit. `FAR_FLOOR` = 0 is legal and makes every far
   end permanently active, so no fit is possible with it.
+- A background that rises by more than 9 dB above `bg` is followed only by
+  the slow rise of `bg`, about 1/4096 per far-quiet sample, so a rise of
+  20 dB takes about 2.4 s of far-quiet narrowband samples (1.2 s wideband).
+  Only a background that appears after digital silence is taken at once. A
+  background of a few squared units, just above that silence (for example
+  one unit of noise on 30% of the samples), is not silence and is followed at
+  the same slow rate.
 - The narrowband coloured background's lag 2 reads about 0.04 low in the
   comfort noise, from the bias of 80-sample block estimates, so `cng_level`
   keeps a small margin to its limit of 0.1.
