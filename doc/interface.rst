@@ -1542,7 +1542,7 @@ white far end at any level from -25 to -10 dBm0. The fixed-point target applies
 under the same conditions. The floating-point IPNLMS adapts on the passes where
 the block adapted, with the block's ``mu_eff``, and its error is rounded to a
 whole sample, as Sout carries it, before its ERLE is measured. Windows in
-which the floating-point residual echo is below one squared sample unit per
+which the floating-point residual echo is below two squared sample units per
 sample are not compared, because there the rounding of each output to a whole
 sample decides the difference. ERLE is
 measured before any nonlinear processing as the ratio of echo power to residual

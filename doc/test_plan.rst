@@ -714,8 +714,8 @@ Tests
        the e(n) that Sout carries. Both ERLEs leave out the plant's near-end
        noise and must agree within 1 dB in every 10 ms window. A window in
        which no echo has reached Sin yet has no ERLE and is not compared.
-       Windows whose floating-point residual echo is below one squared sample
-       unit per sample are compared as well, although the Performance section
+       Windows whose floating-point residual echo is below two squared sample
+       units per sample are compared as well, although the Performance section
        leaves them out. The check fails when it finds fewer than four dumps
    * - ``ipnlms_float_low``
      - Python

@@ -168,7 +168,7 @@ known issues below. Both lists are empty at present.
 | Frame load of every frame at the shipped size, any mode mix | within 36,000 of the 48,000 cycles | largest 22,423 cycles over the 2,001 frames of `slot_2000` and 33,976 in `mode_switch_all`, each frame checked through `STATUS` and `FRAME_LOAD` | `make test` (`slot_2000`, `mode_switch_all`, `basic@ship`, `frame_load_wb`) |
 | ERLE after 1 s, white noise at -11.9 dBm0, sparse paths, ERL 6 to 20 dB, 10 to 40 ms delay, near-end noise 50 dB below the far end | at least 30 dB after 1 s of white-noise far end | 34.7 to 41.5 dB (lowest 10 ms window after 1 s, four channels). The conventional ratio of Sin power to error power, which the noise caps, averages 28.8 to 40.7 dB over the same windows | `make test` (`erle`) |
 | The same at a -25 dBm0 far end, ERL 6, 12, 15 and 20 dB | at least 30 dB after 1 s of white-noise far end | 34.3 to 40.1 dB (lowest window after 1 s, four channels), conventional ratio 29.3 to 39.9 dB | `make test` (`erle_low`, seed 3) |
-| Fixed point against floating-point IPNLMS | within 1 dB of a floating-point IPNLMS at every 10 ms | 0.16 dB largest difference over the 469 windows of 480 that carry echo at -11.9 dBm0, and 0.40 dB over 509 of 520 at -25 dBm0. The first 1 to 4 windows of each channel end before its echo arrives and are not compared. Windows whose floating-point residual is below one squared sample unit, which the specification leaves out, are compared as well | `make test` (`erle`, `erle_low`, `ipnlms_float`, `ipnlms_float_low`) |
+| Fixed point against floating-point IPNLMS | within 1 dB of a floating-point IPNLMS at every 10 ms | 0.16 dB largest difference over the 469 windows of 480 that carry echo at -11.9 dBm0, and 0.40 dB over 509 of 520 at -25 dBm0. The first 1 to 4 windows of each channel end before its echo arrives and are not compared. Windows whose floating-point residual is below two squared sample units, which the specification leaves out, are compared as well | `make test` (`erle`, `erle_low`, `ipnlms_float`, `ipnlms_float_low`) |
 | Comfort-noise level against the near-end background, ERL 6 dB, far-end spurts | within 2 dB of the measured near-end background | -0.13 to +0.74 dB (two narrowband and two wideband channels) | `make test` (`cng_level`) |
 | Comfort-noise level over quiet and low-pass backgrounds, -80 to -40 dBm0, white or through a one-pole filter at 0.9 or 0.99, far-end spurts | within 2 dB of the measured near-end background | -1.26 to +1.37 dB over the 24 cases (12 narrowband and 12 wideband channels) | `make test` (`cng_level_low`) |
 | Comfort-noise level for a -45 dBm0 background that appears after 1 s of digital silence, from 0.5 s after it | within 2 dB of the measured near-end background | +0.02 dB narrowband, +0.03 dB wideband | `make test` (`cng_after_silence`) |
