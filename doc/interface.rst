@@ -1159,9 +1159,9 @@ The processor keeps, per channel:
      - 8-bit unsigned
      - Far-quiet samples since the last seed start (below), saturating at 255
    * - ``low``
-     - 8-bit unsigned
-     - Far-quiet samples with ``ps`` more than 9 dB below ``bg`` since the last
-       far-quiet sample that was not
+     - 9-bit unsigned
+     - Far-quiet samples with ``ps`` more than 9 dB below ``bg`` or
+       ``Bf << 11`` since the last far-quiet sample that was not
    * - ``seeded``
      - 1 bit
      - The current 10 ms block holds a seed sample
@@ -1188,10 +1188,11 @@ The processor keeps, per channel:
    * - ``c[1..6]``
      - 22-bit signed
      - Past comfort-noise samples, with 6 fractional bits
-   * - ``a[1..6]``, ``g``, ``fit``
-     - 21-bit signed, 24-bit unsigned, 1 bit
-     - The fit in effect: predictor in Q5.15, excitation gain, and whether a
-       refit has succeeded since the restart
+   * - ``a[1..6]``, ``g``, ``Bf``, ``fit``
+     - 21-bit signed, 24-bit unsigned, 32-bit unsigned, 1 bit
+     - The fit in effect: predictor in Q5.15, excitation gain, ``B >> 11`` of
+       the refit that computed it, and whether a refit has succeeded since the
+       restart
    * - ``v``, ``w``
      - 17-bit unsigned, 0 to 65536
      - Canceller weight and residual weight
@@ -1217,14 +1218,14 @@ The processor handles each record in this order::
         quiet = 0 if far, else min(quiet + 1, 65535)
         fq    = quiet >= L
         seed  = seen < 128
-        drop  = fq and not seed and 8*ps < bg
+        drop  = fq and not seed and 8*ps < max(bg, Bf << 11)
         q     = fq and (seed or ps <= 8*bg)
         if fq and seed:     bg = ps, seeded = 1
         elif q:             bg = bg + ((ps - bg) >>> SMOOTH)
         elif fq:            bg = bg + (bg >> 12) + 1
         if fq:
             low  = low + 1 if drop, else 0
-            seen = 0 if bg < 2^10 or low = 255, else min(seen + 1, 255)
+            seen = 0 if bg < 2^10 or low = 511, else min(seen + 1, 255)
         if q:
             R[0] = R[0] + e*e
             R[k] = R[k] + e*he[k]     for k = 1 .. 6 with hq[k] = 1
@@ -1298,20 +1299,25 @@ fractional bits. These bits keep the floor of the leak and of the step toward
 ``ps`` from biasing a background of a few units of power. A sample is
 far-quiet when the far end has been inactive for at least L consecutive
 samples, so no echo is left in e(n). The first 128 far-quiet samples after the
-seed starts are seed samples, in which ``bg`` follows ``ps`` directly. A
-restart starts the seed, and so does a far-quiet sample that leaves ``bg``
-below 2^10 or ends a run of 255 far-quiet samples with ``ps`` more than 9 dB
-below ``bg``. Only a far-quiet sample that is not that far below breaks the run.
-Far-end activity and missing samples hold it, as they hold ``bg``. After the seed a far-quiet sample qualifies as background when ``ps`` is no more than eight times ``bg`` (9 dB
-above it). Qualifying samples move ``bg`` toward ``ps`` with the shift SMOOTH,
-and a far-quiet sample above that bound, which is near-end speech or a rise of
-the background, raises ``bg`` by about 1/4096 per sample. The background never
-moves while the far end is active or has been within the last L samples.
+seed starts are seed samples, in which ``bg`` follows ``ps`` directly. After
+the seed a far-quiet sample qualifies as background when ``ps`` is no more than
+eight times ``bg`` (9 dB above it). Qualifying samples move ``bg`` toward
+``ps`` with the shift SMOOTH, and a far-quiet sample above that bound, which is
+near-end speech or a rise of the background, raises ``bg`` by about 1/4096 per
+sample. The background never moves while the far end is active or has been
+within the last L samples.
 
 The bound is wide because ``ps`` averages only 64 samples. Over a strongly
 low-pass background (a pole at 0.99) it often exceeds twice its mean, and a
 bound at 3 dB would reject about 30% of such samples and hold ``bg`` 2 to
 3.6 dB low.
+
+A restart starts the seed, and so does a far-quiet sample that leaves ``bg``
+below 2^10 or that ends a run of 511 far-quiet samples with ``ps`` more than
+9 dB below ``bg`` or below the level of the fit in effect (``Bf << 11``, which
+is 0 while no fit is in effect). Only a far-quiet sample that is not that far
+below breaks the run. Far-end activity and missing samples hold it, as they
+hold ``bg``.
 
 The test against 2^10 uses ``bg`` after its update in the same record. Such a
 level is a mean power of e below a quarter of a squared unit, which in practice
@@ -1320,31 +1326,38 @@ seed starts again on every far-quiet sample, so a background that appears after
 it is followed directly for its first 128 far-quiet samples (16 ms narrowband,
 8 ms wideband), as after a restart.
 
-A seed takes whatever the near end sends for the background, and near-end
-speech in the seed samples stays within 9 dB of the ``bg`` that it has set, so
-it keeps qualifying. Once the speech stops, ``ps`` falls with its time constant
-of 64 samples and ``bg`` follows it with the shift SMOOTH. With SMOOTH at 7 or
-more, ``bg`` falls slowly enough that ``ps`` drops more than 9 dB below it
-after speech about 16 dB or more above the background, and a run of 255 such
-samples (32 ms narrowband, 16 ms wideband) starts the seed again from the
-background. With a smaller SMOOTH, or after softer speech, no run completes.
-``bg`` then returns to the background by itself, and ``B`` follows it with its
-time constant of 4 blocks. The run is long so that the dips of ``ps`` over a
-low-pass background do not start it. A background that rises by more than
-9 dB is not seeded again. It is followed by the slow rise of ``bg``.
+The run catches a level that is far too high. A seed takes whatever the near
+end sends for the background, so near-end speech in the seed samples stays
+within 9 dB of the ``bg`` that it has set. It keeps qualifying, and the blocks
+that close during it fold the speech level into ``B``. Once the speech stops,
+``ps`` falls with its time constant of 64 samples and ``bg`` follows it with
+the shift SMOOTH, but ``B``, and with it the ``Bf`` of the next fits, moves
+only a quarter of the way to ``bg`` per block. After speech about 12 dB or more
+above the background ``ps`` therefore stays more than 9 dB below ``Bf`` or a
+slow ``bg`` long enough, whatever SMOOTH is, and the run starts the seed again
+from the background. The run is 511 samples long (64 ms narrowband, 32 ms
+wideband) for two reasons. The dips of ``ps`` over a low-pass background must
+not start it, and after loud speech ``ps`` must have settled before the seed
+samples take it, which after speech 40 dB above the background takes about 10
+time constants of ``ps``. A background that rises by more than 9 dB is not
+seeded again either. It is followed by the slow rise of ``bg``, and when it
+falls back, the run starts the seed again.
+
+Near-end speech less than about 10 dB above the background is not told from
+the background, in the seed samples or after them, because it does not raise
+the level by the 9 dB that the run needs. Once it stops, ``bg`` and ``B``
+return to the background with the shift SMOOTH and the time constant of 4
+blocks, which at SMOOTH 16 or more takes seconds.
 
 A block that holds a seed sample clears ``shaped`` at its refit, so the first
 block with enough qualifying samples from then on starts ``B`` and ``S`` from
 the level and shape of the new background (Refit). The comfort noise therefore
 takes the level of a background that appears after digital silence from the
 first block that closes after its seed, which is within 30 ms narrowband and
-20 ms wideband. After near-end speech that a seed took for the background, it
-takes the level of the background from the first block that closes after the
-new seed. At the reset value of SMOOTH (8) that is within 100 ms of the end of
-speech 25 dB above the background on a narrowband channel. Without a new seed
-(SMOOTH below 7, or speech less than about 16 dB above the background) the
-level can take up to about 240 ms after the speech to come within 2 dB of the
-background.
+20 ms wideband. After near-end speech 20 dB or more above the background that
+a seed took for the background, its level is within 2 dB of the background
+from about 90 ms after the end of the speech, and after speech 12 dB above it
+from about 180 ms.
 
 Refit
 ~~~~~
@@ -1405,7 +1418,7 @@ The refit of a block with R, count, bg and seeded does::
     # excitation gain
     if flat:  a[1..6] = 0, rho = 65536
     g = isqrt((3 * B * rho) >> 14)
-    install a[1..6] and g, fit = 1
+    install a[1..6], g and Bf = B >> 11, fit = 1
 
 ``recip`` is the shared reciprocal of Step scalars, reached through the
 low-priority port, and ``isqrt`` is the integer square root (floor).
@@ -2444,10 +2457,10 @@ has:
      - out
      - 1
      - The refit installs a fit (every outcome except too few samples)
-   * - ``done_coef``, ``done_gain``
+   * - ``done_coef``, ``done_gain``, ``done_level``
      - out
-     - 126, 24
-     - ``a[1..6]``, 21 bits each, ``a[1]`` in the low bits, and ``g``
+     - 126, 24, 32
+     - ``a[1..6]``, 21 bits each, ``a[1]`` in the low bits, ``g`` and ``Bf``
    * - ``done_shaped``
      - out
      - 1
