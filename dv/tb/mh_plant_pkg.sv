@@ -532,7 +532,7 @@ package mh_plant_pkg;
     localparam real SineDbm0 = 3.14;
     localparam real FarDbm0 = -15.0;
     localparam real BackgroundDbm0 = -45.0;
-    localparam real SpeechDbm0 = -20.0;
+    localparam real DefaultSpeechDbm0 = -20.0;
     localparam real ErlDb = 6.0;
     localparam real DelayMs = 10.0;
     localparam real BackgroundFromS = 1.0;
@@ -551,6 +551,7 @@ package mh_plant_pkg;
     real fs;
     real background_rms;
     real speech_rms;
+    int spurt_count;
     longint index;
 
     // Background and comfort noise alone, per spurt after the speech
@@ -559,7 +560,8 @@ package mh_plant_pkg;
     real comfort_power[Spurts];
     longint comfort_count[Spurts];
 
-    function new(int unsigned seed, bit wideband, int max_taps);
+    function new(int unsigned seed, bit wideband, int max_taps,
+                 real speech_dbm0 = DefaultSpeechDbm0, int spurts = Spurts);
       mh_plant_cfg_t cfg;
       cfg.far_kind = FarSilence;
       cfg.far_dbfs = FarDbm0 - SineDbm0;
@@ -574,8 +576,9 @@ package mh_plant_pkg;
       if (max_taps < 1024) plant.set_tail_taps(wideband ? max_taps : max_taps / 2);
       fs = plant.fs;
       background_rms = plant.noise_rms;
-      speech_rms = dbfs_to_rms(SpeechDbm0 - SineDbm0);
+      speech_rms = dbfs_to_rms(speech_dbm0 - SineDbm0);
       speech_rng = new(seed, 8);
+      spurt_count = spurts;
       index = 0;
       for (int k = 0; k < Spurts; k++) begin
         noise_power[k] = 0.0;
@@ -590,13 +593,13 @@ package mh_plant_pkg;
     endfunction
 
     function longint samples();
-      return at(TalkFromS + Spurts * CycleS);
+      return at(TalkFromS + spurt_count * CycleS);
     endfunction
 
     // Spurt after the speech that holds sample n, or -1
     function int spurt_of(longint n);
       longint start;
-      for (int k = 0; k < Spurts; k++) begin
+      for (int k = 0; k < spurt_count; k++) begin
         start = at(TalkFromS + k * CycleS);
         if (n >= start && n < start + at(SpurtS)) return k;
       end
