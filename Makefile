@@ -69,7 +69,7 @@ TESTS := \
 	selftest@model \
 	filt_mem@unit filt_mem@unitsmall refit@unitrefit refit@unitrefit:2 \
 	nlp@nlp nlp@nlp:2 nlp@nlpwide cng_level_low@nlpwide \
-	cng_level@erle nlp_gating@mid nlp_reversal@mid cng_refit_timing@mid cng_tone_background@mid cng_restart@mid cng_refit_phase@mid cng_after_silence@small cng_after_speech@small \
+	cng_level@erle nlp_gating@mid nlp_reversal@mid cng_refit_timing@mid cng_tone_background@mid cng_restart@mid cng_refit_phase@mid cng_after_silence@small cng_after_speech@small cng_loud_speech@small cng_soft_speech@small \
 	basic@mid random_traffic@mid random_traffic@mid:2 random_traffic@mid:3 \
 	reset_mid_traffic@mid reset_mid_traffic@mid:2 reset_mid_traffic@mid:3 enable_disable@mid \
 	reset_after_faults@mid stall_slot_edges@mid input_burst@mid \

@@ -71,6 +71,7 @@ module mh_nlp #(
   localparam integer LfsrW = `MH_NLP_LFSR_W;
   localparam integer CoefW = `MH_NLP_COEF_W;
   localparam integer GainW = `MH_NLP_GAIN_W;
+  localparam integer LevelW = `MH_NLP_LEVEL_W;
   localparam integer WeightW = `MH_NLP_WEIGHT_W;
   localparam integer WordW = `MH_NLP_WORD_W;
   localparam integer WordIdxW = `MH_NLP_WORD_IDX_W;
@@ -172,6 +173,7 @@ module mh_nlp #(
   wire                    refit_done_ok;
   wire [    CoefSetW-1:0] refit_done_coef;
   wire [       GainW-1:0] refit_done_gain;
+  wire [      LevelW-1:0] refit_done_level;
   wire                    refit_done_shaped;
   wire                    refit_keep;
   wire                    refit_accept;
@@ -187,6 +189,7 @@ module mh_nlp #(
   reg  [         ChW-1:0] hold_channel_reg;
   reg  [    CoefSetW-1:0] hold_coef_reg;
   reg  [       GainW-1:0] hold_gain_reg;
+  reg  [      LevelW-1:0] hold_level_reg;
   wire                    store_end;
 
   // Context RAM
@@ -442,6 +445,7 @@ module mh_nlp #(
       .done_ok(refit_done_ok),
       .done_coef(refit_done_coef),
       .done_gain(refit_done_gain),
+      .done_level(refit_done_level),
       .done_shaped(refit_done_shaped),
       .lp_recip_req(lp_recip_req),
       .lp_recip_in(lp_recip_in),
@@ -480,6 +484,7 @@ module mh_nlp #(
       hold_channel_reg <= refit_done_channel;
       hold_coef_reg    <= refit_done_coef;
       hold_gain_reg    <= refit_done_gain;
+      hold_level_reg   <= refit_done_level;
     end
   end
 
@@ -498,7 +503,7 @@ module mh_nlp #(
         WordFitFirst: ram_wdata = {{(WordW - CoefHalfW) {1'b0}}, hold_coef_reg[CoefHalfW-1:0]};
         WordCoefHigh:
         ram_wdata = {{(WordW - CoefHalfW) {1'b0}}, hold_coef_reg[CoefSetW-1:CoefHalfW]};
-        WordGain: ram_wdata = {{(WordW - GainW) {1'b0}}, hold_gain_reg};
+        WordGain: ram_wdata = {{(WordW - LevelW - GainW) {1'b0}}, hold_level_reg, hold_gain_reg};
         default: ram_wdata = write_data;
       endcase
     end

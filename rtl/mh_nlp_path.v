@@ -54,7 +54,7 @@ module mh_nlp_path #(
   localparam integer PowerW = `MH_NLP_POWER_W;
   localparam integer CountW = `MH_NLP_COUNT_W;
   localparam integer SeenW = 8;
-  localparam integer LowW = 8;
+  localparam integer LowW = `MH_NLP_LOW_W;
   localparam integer QuietW = 16;
   localparam integer LfsrW = `MH_NLP_LFSR_W;
   localparam integer CoefW = `MH_NLP_COEF_W;
@@ -62,6 +62,7 @@ module mh_nlp_path #(
   localparam integer NoiseFracW = `MH_NLP_NOISE_FRAC_W;
   localparam integer NoiseHighW = NoiseW - NoiseFracW;
   localparam integer GainW = `MH_NLP_GAIN_W;
+  localparam integer LevelW = `MH_NLP_LEVEL_W;
   localparam integer WeightW = `MH_NLP_WEIGHT_W;
   localparam integer WordW = `MH_NLP_WORD_W;
   localparam integer StepW = `MH_NLP_STEP_W;
@@ -79,6 +80,9 @@ module mh_nlp_path #(
   localparam integer SilenceW = 10;
   localparam integer DiffW = PowerW + 1;
   localparam integer QualifyShift = 3;
+  localparam integer LevelShift = 11;
+  localparam integer LevelDropShift = LevelShift - QualifyShift;
+  localparam integer LevelPadW = PowerW - LevelDropShift - LevelW;
   localparam integer ExcShift = 16;
   localparam integer ExcW = 24;
   localparam integer FeedW = 40;
@@ -131,6 +135,7 @@ module mh_nlp_path #(
   localparam integer QuietLsb = PowerW;
   localparam integer WeightWLsb = LfsrW;
   localparam integer LowLsb = WeightWLsb + WeightW;
+  localparam integer LevelLsb = GainW;
   localparam integer NoiseLowTaps = 4;
   localparam integer CoefLowTaps = 3;
   localparam [WordIdxW-1:0] WordHead = 0;
@@ -194,6 +199,7 @@ module mh_nlp_path #(
   reg signed [NoiseW-1:0] noise_reg[1:Order];
   reg signed [CoefW-1:0] coef_reg[1:Order];
   reg [GainW-1:0] gain_reg;
+  reg [LevelW-1:0] fit_level_reg;
 
   // Working values
   reg [PowerW-1:0] ps_leak_reg;
@@ -340,7 +346,8 @@ module mh_nlp_path #(
           end
         end
         WordGain: begin
-          gain_reg <= load_data[GainW-1:0];
+          gain_reg      <= load_data[GainW-1:0];
+          fit_level_reg <= load_data[LevelLsb+:LevelW];
         end
         default: begin
           if (load_word <= WordAcfLast) begin
@@ -396,8 +403,8 @@ module mh_nlp_path #(
       end
     end
 
-    // Count far-quiet samples far below the background
-    // The count never wraps, because reaching 255 restarts the seed, and a
+    // Count far-quiet samples far below the background or the fit level
+    // The count never wraps, because reaching 511 restarts the seed, and a
     // seed sample clears it.
     if (calc_valid && (step == CalcBackground) && fq_reg) begin
       low_reg <= drop_reg ? low_reg + 1'b1 : {LowW{1'b0}};
@@ -495,8 +502,11 @@ module mh_nlp_path #(
         CalcQualify: begin
           q_reg <= fq_reg && (!seen_reg[SeenW-1] ||
               ({{QualifyShift{1'b0}}, ps_reg} <= {bg_reg, {QualifyShift{1'b0}}}));
+          // Test 8*ps against Bf << 11 as ps >> 8 against Bf. The two agree
+          // exactly, because Bf << 8 has no bits below 2^8.
           drop_reg <= fq_reg && seen_reg[SeenW-1] &&
-              ({ps_reg, {QualifyShift{1'b0}}} < {{QualifyShift{1'b0}}, bg_reg});
+              (({ps_reg, {QualifyShift{1'b0}}} < {{QualifyShift{1'b0}}, bg_reg}) ||
+              (ps_reg[PowerW-1:LevelDropShift] < {{LevelPadW{1'b0}}, fit_level_reg}));
           diff_reg <= $signed({1'b0, ps_reg}) - $signed({1'b0, bg_reg});
           excitation_reg <= excitation_rounded[ExcW+ExcShift-1:ExcShift];
         end

@@ -20,6 +20,7 @@ module mh_nlp_refit #(
     output wire                                        done_ok,
     output wire [    `MH_NLP_COEF_W*`MH_NLP_ORDER-1:0] done_coef,
     output wire [                  `MH_NLP_GAIN_W-1:0] done_gain,
+    output wire [                 `MH_NLP_LEVEL_W-1:0] done_level,
     output wire                                        done_shaped,
     output wire                                        lp_recip_req,
     output wire [                  `MH_RECIP_IN_W-1:0] lp_recip_in,
@@ -71,6 +72,8 @@ module mh_nlp_refit #(
   localparam integer TripleW = RhoW + 1;
   localparam integer BgSplit = 24;
   localparam integer BgHighW = BgW - BgSplit;
+  localparam integer LevelW = `MH_NLP_LEVEL_W;
+  localparam integer LevelShift = BgW - LevelW;
   localparam integer GainProdW = `MH_NLP_GAIN_PRODUCT_W;
   localparam integer RootCountW = 5;
   localparam [RootCountW-1:0] RootLast = GainW[RootCountW-1:0] - 1'b1;
@@ -672,6 +675,7 @@ module mh_nlp_refit #(
   assign done_ok = ok_reg;
   assign done_coef = coef_reg;
   assign done_gain = root;
+  assign done_level = level[BgW-1:LevelShift];
   assign done_shaped = shaped_out_reg;
 
 endmodule

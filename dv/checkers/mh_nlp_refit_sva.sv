@@ -12,6 +12,7 @@ module mh_nlp_refit_sva (
     input wire [      `MH_CH_W-1:0] start_channel,
     input wire [             279:0] start_acf,
     input wire [               7:0] start_count,
+    input wire [              42:0] start_bg,
     input wire [              15:0] start_min_qualify,
     input wire                      start_shaped,
     input wire                      busy,
@@ -20,6 +21,7 @@ module mh_nlp_refit_sva (
     input wire                      done_ok,
     input wire [             125:0] done_coef,
     input wire [              23:0] done_gain,
+    input wire [              31:0] done_level,
     input wire                      done_shaped,
     input wire                      lp_recip_req,
     input wire [`MH_RECIP_IN_W-1:0] lp_recip_in,
@@ -27,7 +29,8 @@ module mh_nlp_refit_sva (
     input wire                      lp_recip_valid,
     input wire                      average_en,
     input wire                      average_we,
-    input wire [      `MH_CH_W+2:0] average_addr
+    input wire [      `MH_CH_W+2:0] average_addr,
+    input wire [              42:0] average_wdata
 );
 
   localparam integer Lags = 7;
@@ -38,6 +41,8 @@ module mh_nlp_refit_sva (
   localparam [AgeW-1:0] SkipCycles = 2;
   localparam [AgeW-1:0] AgeMax = {AgeW{1'b1}};
   localparam integer AverageWords = 1 << (`MH_CH_W + 3);
+  localparam [2:0] LevelWord = 3'd7;
+  localparam integer LevelShift = 11;
 
   // Refit in progress
   reg  [        AgeW-1:0] age;
@@ -55,6 +60,10 @@ module mh_nlp_refit_sva (
 
   // Words of the average RAM written since reset
   reg  [AverageWords-1:0] average_written;
+
+  // Smoothed level B of each channel as written, and Bf expected at done
+  reg  [            42:0] stored_level    [0:31];
+  reg  [            31:0] expected_level;
 
   // Every lag of an autocorrelation is bounded by R[0]
   always @(*) begin
@@ -96,6 +105,20 @@ module mh_nlp_refit_sva (
     end
   end
 
+  // Fold the block's level into B as the refit must, from the last B written
+  always @(posedge clk) begin
+    longint old_level;
+    longint new_level;
+    if (start) begin
+      old_level = {21'd0, stored_level[start_channel]};
+      new_level = {21'd0, start_bg};
+      if (start_shaped) begin
+        new_level = old_level + ((new_level - old_level) >>> 2);
+      end
+      expected_level <= new_level[LevelShift+:32];
+    end
+  end
+
   // Track the request in flight
   assign take = lp_recip_req && lp_recip_ready;
 
@@ -119,6 +142,13 @@ module mh_nlp_refit_sva (
       average_written <= {AverageWords{1'b0}};
     end else if (average_en && average_we) begin
       average_written[average_addr] <= 1'b1;
+    end
+  end
+
+  // Keep the last B written per channel
+  always @(posedge clk) begin
+    if (average_en && average_we && (average_addr[2:0] == LevelWord)) begin
+      stored_level[average_addr[`MH_CH_W+2:3]] <= average_wdata;
     end
   end
 
@@ -161,8 +191,12 @@ module mh_nlp_refit_sva (
 
   a_done_known :
   assert property (@(posedge clk) disable iff (!rst_n) (done && done_ok) |-> !$isunknown(
-      {done_coef, done_gain}
+      {done_coef, done_gain, done_level}
   ));
+
+  // Bf is B >> 11 after the fold
+  a_done_level :
+  assert property (@(posedge clk) disable iff (!rst_n) (done && done_ok) |-> (done_level == expected_level));
 
   // The processor hands over sums of lag products, which Cauchy-Schwarz bounds
   // by R[0]. The datapath widths rely on it.
@@ -203,6 +237,7 @@ bind mh_nlp_refit mh_nlp_refit_sva u_refit_sva (
     .start_channel(start_channel),
     .start_acf(start_acf),
     .start_count(start_count),
+    .start_bg(start_bg),
     .start_min_qualify(start_min_qualify),
     .start_shaped(start_shaped),
     .busy(busy),
@@ -211,6 +246,7 @@ bind mh_nlp_refit mh_nlp_refit_sva u_refit_sva (
     .done_ok(done_ok),
     .done_coef(done_coef),
     .done_gain(done_gain),
+    .done_level(done_level),
     .done_shaped(done_shaped),
     .lp_recip_req(lp_recip_req),
     .lp_recip_in(lp_recip_in),
@@ -218,5 +254,6 @@ bind mh_nlp_refit mh_nlp_refit_sva u_refit_sva (
     .lp_recip_valid(lp_recip_valid),
     .average_en(u_shape.u_average.en),
     .average_we(u_shape.u_average.we),
-    .average_addr(u_shape.addr_full)
+    .average_addr(u_shape.addr_full),
+    .average_wdata(u_shape.u_average.wdata)
 );

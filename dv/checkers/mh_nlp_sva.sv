@@ -50,7 +50,14 @@ module mh_nlp_sva #(
     input wire                        start_shaped,
     input wire                        seed_sample,
     input wire                        low_step,
-    input wire [                 7:0] low
+    input wire [   `MH_NLP_LOW_W-1:0] low,
+    input wire                        refit_accept,
+    input wire [ `MH_NLP_LEVEL_W-1:0] refit_done_level,
+    input wire                        store_level,
+    input wire [        `MH_CH_W-1:0] store_channel,
+    input wire                        record_calc,
+    input wire                        record_fit,
+    input wire [ `MH_NLP_LEVEL_W-1:0] record_level
 );
 
   localparam integer ChW = `MH_CH_W;
@@ -67,7 +74,9 @@ module mh_nlp_sva #(
   localparam [RefitAgeW-1:0] RefitCycles = 238;
   localparam [RefitAgeW-1:0] RefitAgeMax = {RefitAgeW{1'b1}};
   localparam [`MH_NLP_WEIGHT_W-1:0] WeightOne = 17'h10000;
-  localparam [7:0] LowMax = 8'd255;
+  localparam integer LowW = `MH_NLP_LOW_W;
+  localparam integer LevelW = `MH_NLP_LEVEL_W;
+  localparam [LowW-1:0] LowMax = {LowW{1'b1}};
 
   integer                 word;
 
@@ -91,6 +100,10 @@ module mh_nlp_sva #(
 
   // Blocks that hold a seed sample
   reg     [         31:0] seeded_reg;
+
+  // Level of the fit held for its strobe, and of the fit stored per channel
+  reg     [   LevelW-1:0] held_level_reg;
+  reg     [   LevelW-1:0] stored_level_reg [0:31];
 
   // Age the record
   always @(posedge clk) begin
@@ -196,6 +209,16 @@ module mh_nlp_sva #(
     end
   end
 
+  // Follow the level of each fit from the refit into the context
+  always @(posedge clk) begin
+    if (refit_accept) begin
+      held_level_reg <= refit_done_level;
+    end
+    if (store_level) begin
+      stored_level_reg[store_channel] <= held_level_reg;
+    end
+  end
+
   // One record at a time
   a_take_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) rec_taken |-> nlp_idle);
@@ -266,9 +289,18 @@ module mh_nlp_sva #(
   a_done_when_hold_free :
   assert property (@(posedge clk) disable iff (!rst_n) (refit_done && refit_done_ok) |-> !hold_armed);
 
-  // Reaching 255 restarts the seed, so the low count never wraps
+  // Reaching 511 restarts the seed, so the low count never wraps
   a_low_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) low_step |-> (low != LowMax));
+
+  // Bf is zero without a fit, and otherwise the level of the last stored fit
+  a_level_without_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (record_calc && !record_fit) |-> (record_level == {LevelW{1'b0}}));
+
+  a_level_of_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (record_calc && record_fit) |-> (record_level == stored_level_reg[channel_reg]));
 
   // Context RAM
   a_read_after_write :
@@ -372,5 +404,12 @@ bind mh_nlp mh_nlp_sva #(
         u_path.fq_reg && !u_path.seen_reg[7]),
     .low_step(u_path.calc_valid && (u_path.step == u_path.CalcBackground) &&
         u_path.fq_reg && u_path.drop_reg),
-    .low(u_path.low_reg)
+    .low(u_path.low_reg),
+    .refit_accept(refit_accept),
+    .refit_done_level(refit_done_level),
+    .store_level((state_reg == StStore) && (ram_word == WordGain)),
+    .store_channel(hold_channel_reg),
+    .record_calc(state_reg == StCalc),
+    .record_fit(fit_rec_reg),
+    .record_level(u_path.fit_level_reg)
 );

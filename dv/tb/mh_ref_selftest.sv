@@ -28,6 +28,7 @@ module mh_ref_selftest;
   localparam int HistoryDepth = 2048;
   localparam real ErleTarget = 30.0;
   localparam real CngLevelTarget = 2.0;
+  localparam int SeedDropRun = 511;
   localparam int CoefMaxValue = (1 << 23) - 1;
   localparam int CoefMinValue = -(1 << 23);
 
@@ -3407,6 +3408,16 @@ module mh_ref_selftest;
   // Comfort-noise level after near-end noise that a seed took for the background, on a
   // narrowband and a wideband channel of the shipped size
   task automatic test_cng_after_speech();
+    int failed_before;
+    failed_before = failed;
+    cng_after_speech_case(32'h0040_0008, -20.0);
+    cng_after_speech_case(32'h0040_0006, -10.0);
+    cng_after_speech_case(32'h0040_0007, -25.0);
+    $display("comfort noise after speech: %0d failed", failed - failed_before);
+  endtask
+
+  // Run one SMOOTH and speech level on both channels
+  task automatic cng_after_speech_case(bit [31:0] background, real speech_dbm0);
     mh_ref_channel channel[2];
     mh_plant_speech_script script[2];
     mh_ref_cfg_t cfg;
@@ -3416,16 +3427,18 @@ module mh_ref_selftest;
     real echo;
     real noise;
     longint frames;
-    int failed_before;
-    failed_before = failed;
+    string label;
     cfg = mh_ref_default_cfg();
     cfg.nlp_enable = 32'h3;
+    cfg.nlp_background = background;
     for (int c = 0; c < 2; c++) begin
       channel[c] = new(ShippedTaps, c);
-      script[c] = new(32'd1 * 131 + 32'(c) * 1009 + 17, c == 1, ShippedTaps);
+      script[c] = new(32'd1 * 131 + 32'(c) * 1009 + 17, c == 1, ShippedTaps, speech_dbm0);
     end
     frames = script[0].samples();
-    $display("comfort noise after speech: %0d frames at %0d taps", frames, ShippedTaps);
+    label = $sformatf("SMOOTH %0d, speech %.0f dBm0", background[7:0], speech_dbm0);
+    $display("comfort noise after speech, %s: %0d frames at %0d taps", label, frames,
+             ShippedTaps);
 
     // Enable both channels at the first strobe and run the script
     for (longint f = 0; f < frames; f++) begin
@@ -3442,15 +3455,17 @@ module mh_ref_selftest;
       end
     end
 
-    // Judge the first spurt after the speech and the later ones
+    // Judge the seed restart, the first spurt after the speech and the later ones
     for (int c = 0; c < 2; c++) begin
       $display("  channel %0d: %0d seeds started by a drop of ps, longest drop %0d samples",
                c, channel[c].nlp.drop_seeds, channel[c].nlp.longest_low);
-      judge_cng($sformatf("channel %0d first spurt", c), script[c], 0, 0);
-      judge_cng($sformatf("channel %0d later spurts", c), script[c], 1,
+      check_true($sformatf("%s, channel %0d: seed started again by a drop of %0d samples", label,
+                           c, SeedDropRun),
+                 channel[c].nlp.drop_seeds >= 1 && channel[c].nlp.longest_low == SeedDropRun);
+      judge_cng($sformatf("%s, channel %0d first spurt", label, c), script[c], 0, 0);
+      judge_cng($sformatf("%s, channel %0d later spurts", label, c), script[c], 1,
                 mh_plant_speech_script::Spurts - 1);
     end
-    $display("comfort noise after speech: %0d failed", failed - failed_before);
   endtask
 
   function automatic void judge_cng(string label, mh_plant_speech_script script, int first,

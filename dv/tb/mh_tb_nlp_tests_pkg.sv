@@ -1279,14 +1279,24 @@ package mh_tb_nlp_tests_pkg;
     mh_tb_speech_observer speech;
     mh_plant_speech_script script[2];
     int frame;
+    bit [31:0] background;
+    real speech_dbm0;
+    int spurts;
 
-    function new();
-      super.new("cng_after_speech");
+    // NLP_BACKGROUND is written only when it differs from its reset value
+    function new(string name = "cng_after_speech",
+                 bit [31:0] background = `MH_RESET_NLP_BACKGROUND,
+                 real speech_dbm0 = mh_plant_speech_script::DefaultSpeechDbm0,
+                 int spurts = mh_plant_speech_script::Spurts);
+      super.new(name);
+      this.background = background;
+      this.speech_dbm0 = speech_dbm0;
+      this.spurts = spurts;
     endfunction
 
     virtual function void configure();
       super.configure();
-      set_watchdog($rtoi((mh_plant_speech_script::TalkFromS + mh_plant_speech_script::Spurts *
+      set_watchdog($rtoi((mh_plant_speech_script::TalkFromS + spurts *
                           mh_plant_speech_script::CycleS) * NarrowbandHz) + 8);
     endfunction
 
@@ -1313,6 +1323,7 @@ package mh_tb_nlp_tests_pkg;
       real difference;
       longint count;
       longint least;
+      longint spurt_samples;
       measured = script[channel];
       difference = measured.difference_db(first, last);
       count = measured.comfort_samples(first, last);
@@ -1321,6 +1332,12 @@ package mh_tb_nlp_tests_pkg;
            "channel %0d, %s: background %.2f dBm0, comfort noise %.2f dBm0 over %0d samples, difference %.2f dB",
            channel, label, measured.background_dbm0(first, last),
            measured.comfort_dbm0(first, last), count, difference));
+      spurt_samples = 0;
+      for (int k = first; k <= last; k++) spurt_samples += measured.noise_count[k];
+      check(spurt_samples == (last - first + 1) * measured.at(mh_plant_speech_script::SpurtS),
+            $sformatf("channel %0d, %s: %0d samples measured, %0d expected", channel, label,
+                      spurt_samples,
+                      (last - first + 1) * measured.at(mh_plant_speech_script::SpurtS)));
       check(count >= least, $sformatf(
             "channel %0d, %s: only %0d samples of comfort noise alone, at least %0d needed",
             channel, label, count, least));
@@ -1335,9 +1352,12 @@ package mh_tb_nlp_tests_pkg;
 
       // Set up channel 0 narrowband and channel 1 wideband on their scripts
       fit_period(32'h03, 32'h02);
+      note($sformatf("speech at %.1f dBm0, NLP_BACKGROUND %s (SMOOTH %0d), %0d far-end spurts after it",
+                     speech_dbm0, mh_tb_hex(background), background[7:0], spurts));
       for (int c = 0; c < 2; c++) begin
         mh_tb_speech_source source;
-        script[c] = new(32'(seed) * 131 + 32'(c) * 1009 + 17, c == 1, env.max_taps);
+        script[c] = new(32'(seed) * 131 + 32'(c) * 1009 + 17, c == 1, env.max_taps, speech_dbm0,
+                        spurts);
         source = new(script[c]);
         env.traffic.source[c] = source;
       end
@@ -1349,6 +1369,7 @@ package mh_tb_nlp_tests_pkg;
         speech.scripts[c] = script[c];
       end
       env.frame.observer = cng;
+      if (background != `MH_RESET_NLP_BACKGROUND) write_check(`MH_REG_NLP_BACKGROUND, background);
       set_channels(32'h03, 32'h02, 0, 0);
       write_check(`MH_REG_CH_NLP_ENABLE, 32'h03);
       start_run();
@@ -1365,13 +1386,17 @@ package mh_tb_nlp_tests_pkg;
       run_to(mh_plant_speech_script::TalkFromS + mh_plant_speech_script::SpurtS,
              "first spurt after the speech");
       note_state("first spurt over");
-      run_to(real'(script[0].samples()) / NarrowbandHz, "later spurts");
+
+      // Run past the last spurt, by one frame for a single spurt so that its last Sout beats
+      // are delivered
+      if (spurts > 1) run_to(real'(script[0].samples()) / NarrowbandHz, "later spurts");
+      else run_frames(1, "end of the spurt");
       check_quiet("end");
 
       for (int c = 0; c < 2; c++) begin
         report_refits(c);
         judge(c, 0, 0, "first spurt after the speech");
-        judge(c, 1, mh_plant_speech_script::Spurts - 1, "later spurts");
+        if (spurts > 1) judge(c, 1, spurts - 1, "later spurts");
         check(cng.jumps[c] == 0, $sformatf(
               "channel %0d: %0d weight steps larger than the ramp", c, cng.jumps[c]));
       end
@@ -1423,6 +1448,16 @@ package mh_tb_nlp_tests_pkg;
       "cng_after_speech": begin
         mh_tb_test_cng_after_speech test;
         test = new();
+        return test;
+      end
+      "cng_loud_speech": begin
+        mh_tb_test_cng_after_speech test;
+        test = new("cng_loud_speech", 32'h0040_0006, -10.0, 1);
+        return test;
+      end
+      "cng_soft_speech": begin
+        mh_tb_test_cng_after_speech test;
+        test = new("cng_soft_speech", 32'h0040_0007, -25.0, 1);
         return test;
       end
       default: return null;
