@@ -531,7 +531,7 @@ package mh_plant_pkg;
   class mh_plant_speech_script;
     localparam real SineDbm0 = 3.14;
     localparam real FarDbm0 = -15.0;
-    localparam real BackgroundDbm0 = -45.0;
+    localparam real DefaultBackgroundDbm0 = -45.0;
     localparam real DefaultSpeechDbm0 = -20.0;
     localparam real ErlDb = 6.0;
     localparam real DelayMs = 10.0;
@@ -561,14 +561,15 @@ package mh_plant_pkg;
     longint comfort_count[Spurts];
 
     function new(int unsigned seed, bit wideband, int max_taps,
-                 real speech_dbm0 = DefaultSpeechDbm0, int spurts = Spurts);
+                 real speech_dbm0 = DefaultSpeechDbm0, int spurts = Spurts,
+                 real background_dbm0 = DefaultBackgroundDbm0);
       mh_plant_cfg_t cfg;
       cfg.far_kind = FarSilence;
       cfg.far_dbfs = FarDbm0 - SineDbm0;
       cfg.erl_db = ErlDb;
       cfg.delay_ms = DelayMs;
       cfg.wideband = wideband;
-      cfg.noise_db = FarDbm0 - BackgroundDbm0;
+      cfg.noise_db = FarDbm0 - background_dbm0;
       cfg.near_kind = NearNone;
       cfg.near_dbfs = -100.0;
       cfg.noise_kind = NoiseWhite;
