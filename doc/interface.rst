@@ -1156,15 +1156,16 @@ The processor keeps, per channel:
      - 43-bit unsigned
      - Background level, in the units of ``ps``
    * - ``seen``
-     - 8-bit unsigned
-     - Far-quiet samples since the last seed start (below), saturating at 255
+     - 10-bit unsigned
+     - Far-quiet samples since the last seed start (below), saturating at
+       1023
    * - ``low``
      - 9-bit unsigned
      - Far-quiet samples with ``ps`` more than 9 dB below ``bg`` or
        ``Bf << 11`` since the last far-quiet sample that was not
    * - ``seeded``
      - 1 bit
-     - The current 10 ms block holds a seed sample
+     - The current 10 ms block holds a seed or settling sample
    * - ``quiet``
      - 16-bit unsigned
      - Consecutive samples with the far end inactive, saturating
@@ -1218,14 +1219,17 @@ The processor handles each record in this order::
         quiet = 0 if far, else min(quiet + 1, 65535)
         fq    = quiet >= L
         seed  = seen < 128
+        settle = seen < 1023
+        shift = min(SMOOTH, 4) if settle, else SMOOTH
         drop  = fq and not seed and 8*ps < max(bg, Bf << 11)
         q     = fq and (seed or ps <= 8*bg)
-        if fq and seed:     bg = ps, seeded = 1
-        elif q:             bg = bg + ((ps - bg) >>> SMOOTH)
+        if fq and seed:     bg = ps
+        elif q:             bg = bg + ((ps - bg) >>> shift)
         elif fq:            bg = bg + (bg >> 12) + 1
         if fq:
             low  = low + 1 if drop, else 0
-            seen = 0 if bg < 2^10 or low = 511, else min(seen + 1, 255)
+            seen = 0 if bg < 2^10 or low = 511, else min(seen + 1, 1023)
+            seeded = 1 if settle
         if q:
             R[0] = R[0] + e*e
             R[k] = R[k] + e*he[k]     for k = 1 .. 6 with hq[k] = 1
@@ -1304,7 +1308,10 @@ the seed a far-quiet sample qualifies as background when ``ps`` is no more than
 eight times ``bg`` (9 dB above it). Qualifying samples move ``bg`` toward
 ``ps`` with the shift SMOOTH, and a far-quiet sample above that bound, which is
 near-end speech or a rise of the background, raises ``bg`` by about 1/4096 per
-sample. The background never moves while the far end is active or has been
+sample. The first 1,023 far-quiet samples after the seed starts, seed samples
+included, are settling samples. In them the shift is at most 4, so that ``bg``
+reaches a ``ps`` that was still falling when the seed ended, and every block
+that holds one starts ``B`` and ``S`` again at its refit (below). The background never moves while the far end is active or has been
 within the last L samples.
 
 The bound is wide because ``ps`` averages only 64 samples. Over a strongly
@@ -1314,10 +1321,10 @@ bound at 3 dB would reject about 30% of such samples and hold ``bg`` 2 to
 
 A restart starts the seed, and so does a far-quiet sample that leaves ``bg``
 below 2^10 or that ends a run of 511 far-quiet samples with ``ps`` more than
-9 dB below ``bg`` or below the level of the fit in effect (``Bf << 11``, which
-is 0 while no fit is in effect). Only a far-quiet sample that is not that far
-below breaks the run. Far-end activity and missing samples hold it, as they
-hold ``bg``.
+9 dB below the larger of ``bg`` and the level of the fit in effect
+(``Bf << 11``, which is 0 while no fit is in effect). Only a far-quiet sample
+that is not that far below breaks the run. Far-end activity and missing
+samples hold it, as they hold ``bg``.
 
 The test against 2^10 uses ``bg`` after its update in the same record. Such a
 level is a mean power of e below a quarter of a squared unit, which in practice
@@ -1332,32 +1339,37 @@ within 9 dB of the ``bg`` that it has set. It keeps qualifying, and the blocks
 that close during it fold the speech level into ``B``. Once the speech stops,
 ``ps`` falls with its time constant of 64 samples and ``bg`` follows it with
 the shift SMOOTH, but ``B``, and with it the ``Bf`` of the next fits, moves
-only a quarter of the way to ``bg`` per block. After speech about 12 dB or more
-above the background ``ps`` therefore stays more than 9 dB below ``Bf`` or a
-slow ``bg`` long enough, whatever SMOOTH is, and the run starts the seed again
-from the background. The run is 511 samples long (64 ms narrowband, 32 ms
-wideband) for two reasons. The dips of ``ps`` over a low-pass background must
-not start it, and after loud speech ``ps`` must have settled before the seed
-samples take it, which after speech 40 dB above the background takes about 10
-time constants of ``ps``. A background that rises by more than 9 dB is not
-seeded again either. It is followed by the slow rise of ``bg``, and when it
-falls back, the run starts the seed again.
+only a quarter of the way to ``bg`` per block. After speech about 20 dB or more
+above the background (14 dB or more at SMOOTH 8 or above) ``ps`` therefore
+stays more than 9 dB below ``Bf`` or a slow ``bg`` for the whole run, and the
+run starts the seed again. After softer speech ``B`` returns to the background
+by itself. The run is 511 samples long (64 ms narrowband, 32 ms wideband), so
+that the dips of ``ps`` over a low-pass background do not start it. After very
+loud speech ``ps`` is still falling when the seed ends, and the settling
+samples carry ``bg`` and ``B`` down with it. ``ps`` falls by 80 dB in about 18
+of its time constants, which the run, the seed and the settling samples cover.
+A background that rises by more than 9 dB is not seeded again either. It is
+followed by the slow rise of ``bg``, and once it falls back by more than 9 dB
+below the level that ``bg`` has reached, the run starts the seed again.
 
 Near-end speech less than about 10 dB above the background is not told from
 the background, in the seed samples or after them, because it does not raise
 the level by the 9 dB that the run needs. Once it stops, ``bg`` and ``B``
 return to the background with the shift SMOOTH and the time constant of 4
-blocks, which at SMOOTH 16 or more takes seconds.
+blocks. ``bg`` takes about 2^SMOOTH far-quiet samples per 4 dB (about 2.7 s
+narrowband at SMOOTH 14), and with SMOOTH 43 or more a qualifying sample never
+raises it.
 
-A block that holds a seed sample clears ``shaped`` at its refit, so the first
-block with enough qualifying samples from then on starts ``B`` and ``S`` from
-the level and shape of the new background (Refit). The comfort noise therefore
+A block that holds a seed or settling sample clears ``shaped`` at its refit, so
+the first block with enough qualifying samples from then on starts ``B`` and
+``S`` from the level and shape of the new background (Refit). The comfort noise therefore
 takes the level of a background that appears after digital silence from the
 first block that closes after its seed, which is within 30 ms narrowband and
 20 ms wideband. After near-end speech 20 dB or more above the background that
 a seed took for the background, its level is within 2 dB of the background
-from about 90 ms after the end of the speech, and after speech 12 dB above it
-from about 180 ms.
+from about 90 ms of far-quiet samples after the end of the speech, and after
+speech 12 dB above it from about 180 ms. Far-end activity in between holds the
+run and delays this by as long.
 
 Refit
 ~~~~~
@@ -1425,9 +1437,10 @@ low-priority port, and ``isqrt`` is the integer square root (floor).
 ``r[i] - S[i]`` is a 25-bit signed difference and ``>>> 3`` floors it, so
 every ``S[i]`` stays between its old value and ``r[i]``, and ``S[0]`` stays in
 ``[2^22, 2^23)``. In the same way ``bg - B`` is a 44-bit signed difference, and
-``B`` stays between its old value and ``bg``. A block that holds a seed sample
-clears ``shaped`` even when it has too few qualifying samples, so the next block
-that qualifies starts both averages. ``kq`` is the reflection coefficient in Q1.15,
+``B`` stays between its old value and ``bg``. A block that holds a seed or
+settling sample clears ``shaped`` even when it has too few qualifying samples,
+so the next block that qualifies starts both averages. ``kq`` is the reflection
+coefficient in Q1.15,
 ``rho`` is the prediction error power relative to ``r[0]`` in Q0.16, and
 ``acc`` is below 2^31 in magnitude. The guard on ``kq`` keeps the all-pole
 filter stable, because every reflection coefficient of an accepted fit has a
@@ -2440,7 +2453,7 @@ has:
      - in
      - 1
      - ``shaped`` of the channel before the refit, clear when the block holds a
-       seed sample
+       seed or settling sample
    * - ``busy``
      - out
      - 1
