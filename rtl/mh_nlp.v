@@ -97,6 +97,10 @@ module mh_nlp #(
   localparam integer SeedW = `MH_NLP_CNG_SEED_W;
   localparam [DataW-1:0] ResetBackground = `MH_RESET_NLP_BACKGROUND;
   localparam [DataW-1:0] ResetCng = `MH_RESET_NLP_CNG;
+  localparam [SmoothW-1:0] SettleSmoothMax = 4;
+  localparam [SmoothW-1:0] ResetSmooth = ResetBackground[SmoothLsb+:SmoothW];
+  localparam [SmoothW-1:0] ResetSettleSmooth =
+      (ResetSmooth > SettleSmoothMax) ? SettleSmoothMax : ResetSmooth;
 
   // Record sequence
   localparam integer StateW = 3;
@@ -220,6 +224,9 @@ module mh_nlp #(
   reg  [       DataW-1:0] cfg_ramp_reg;
   reg  [    QualifyW-1:0] cfg_qualify_reg;
   reg  [     SmoothW-1:0] cfg_smooth_reg;
+  reg  [     SmoothW-1:0] cfg_settle_smooth_reg;
+  wire [     SmoothW-1:0] smooth_field;
+  wire [     SmoothW-1:0] settle_smooth;
   reg  [       SeedW-1:0] cfg_seed_reg;
   wire [       SeedW-1:0] seed_field;
   wire [       SeedW-1:0] cfg_seed;
@@ -402,7 +409,7 @@ module mh_nlp #(
   end
 
   // Hand a closed block to the refit
-  // A block that holds a seed sample starts the averages again.
+  // A block that holds a settling sample starts the averages again.
   assign refit_start = (state_reg == StLoad) && (step_reg == LoadStart) && close_reg && !refit_busy;
   assign start_shaped = shaped_reg[refit_channel_reg] && !block_seeded;
 
@@ -532,23 +539,30 @@ module mh_nlp #(
   // taken before T0+2, so every record sees the copy settled. The copy gives
   // the configuration from mh_regs a whole cycle to the record datapath.
   assign seed_field = cfg_nlp_cng[SeedLsb+:SeedW];
-  assign cfg_seed   = (seed_field == {SeedW{1'b0}}) ? {{(SeedW - 1) {1'b0}}, 1'b1} : seed_field;
+  assign cfg_seed = (seed_field == {SeedW{1'b0}}) ? {{(SeedW - 1) {1'b0}}, 1'b1} : seed_field;
+
+  // Clamp SMOOTH for the settling samples once per configuration, which keeps
+  // the compare out of the barrel shift's path.
+  assign smooth_field = cfg_nlp_background[SmoothLsb+:SmoothW];
+  assign settle_smooth = (smooth_field > SettleSmoothMax) ? SettleSmoothMax : smooth_field;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cfg_enable_reg  <= {Channels{1'b0}};
-      cfg_gate_reg    <= `MH_RESET_NLP_GATE;
-      cfg_ramp_reg    <= `MH_RESET_NLP_RAMP;
-      cfg_qualify_reg <= ResetBackground[QualifyLsb+:QualifyW];
-      cfg_smooth_reg  <= ResetBackground[SmoothLsb+:SmoothW];
-      cfg_seed_reg    <= ResetCng[SeedLsb+:SeedW];
+      cfg_enable_reg        <= {Channels{1'b0}};
+      cfg_gate_reg          <= `MH_RESET_NLP_GATE;
+      cfg_ramp_reg          <= `MH_RESET_NLP_RAMP;
+      cfg_qualify_reg       <= ResetBackground[QualifyLsb+:QualifyW];
+      cfg_smooth_reg        <= ResetSmooth;
+      cfg_settle_smooth_reg <= ResetSettleSmooth;
+      cfg_seed_reg          <= ResetCng[SeedLsb+:SeedW];
     end else begin
-      cfg_enable_reg  <= cfg_nlp_enable & ChannelMask;
-      cfg_gate_reg    <= cfg_nlp_gate;
-      cfg_ramp_reg    <= cfg_nlp_ramp;
-      cfg_qualify_reg <= cfg_nlp_background[QualifyLsb+:QualifyW];
-      cfg_smooth_reg  <= cfg_nlp_background[SmoothLsb+:SmoothW];
-      cfg_seed_reg    <= cfg_seed;
+      cfg_enable_reg        <= cfg_nlp_enable & ChannelMask;
+      cfg_gate_reg          <= cfg_nlp_gate;
+      cfg_ramp_reg          <= cfg_nlp_ramp;
+      cfg_qualify_reg       <= cfg_nlp_background[QualifyLsb+:QualifyW];
+      cfg_smooth_reg        <= smooth_field;
+      cfg_settle_smooth_reg <= settle_smooth;
+      cfg_seed_reg          <= cfg_seed;
     end
   end
 
@@ -601,6 +615,7 @@ module mh_nlp #(
       .cfg_nlp_gate(cfg_gate_reg),
       .cfg_nlp_ramp(cfg_ramp_reg),
       .cfg_smooth(cfg_smooth_reg),
+      .cfg_settle_smooth(cfg_settle_smooth_reg),
       .block_acf(block_acf),
       .block_count(block_count),
       .block_bg(block_bg),

@@ -36,6 +36,7 @@ module mh_nlp_path #(
     input wire [             `MH_APB_DATA_W-1:0] cfg_nlp_gate,
     input wire [             `MH_APB_DATA_W-1:0] cfg_nlp_ramp,
     input wire [`MH_NLP_BACKGROUND_SMOOTH_W-1:0] cfg_smooth,
+    input wire [`MH_NLP_BACKGROUND_SMOOTH_W-1:0] cfg_settle_smooth,
 
     // Block handed to the refit
     output wire [`MH_NLP_ACF_W*(`MH_NLP_ORDER+1)-1:0] block_acf,
@@ -53,7 +54,8 @@ module mh_nlp_path #(
   localparam integer AcfW = `MH_NLP_ACF_W;
   localparam integer PowerW = `MH_NLP_POWER_W;
   localparam integer CountW = `MH_NLP_COUNT_W;
-  localparam integer SeenW = 8;
+  localparam integer SeenW = `MH_NLP_SEEN_W;
+  localparam integer SmoothW = `MH_NLP_BACKGROUND_SMOOTH_W;
   localparam integer LowW = `MH_NLP_LOW_W;
   localparam integer QuietW = 16;
   localparam integer LfsrW = `MH_NLP_LFSR_W;
@@ -110,6 +112,7 @@ module mh_nlp_path #(
   localparam [QuietW-1:0] TapsWide = MAX_TAPS[QuietW-1:0];
   localparam [QuietW-1:0] TapsNarrow = TapsWide >> 1;
   localparam [SeenW-1:0] SeenMax = {SeenW{1'b1}};
+  localparam [SeenW-1:0] SeedCount = 128;
   localparam [LowW-1:0] LowMax = {LowW{1'b1}};
   localparam [CountW-1:0] CountMax = {CountW{1'b1}};
   localparam [WeightW-1:0] WeightOne = 17'h10000;
@@ -126,8 +129,7 @@ module mh_nlp_path #(
 
   // Context words and their fields
   localparam integer CountLsb = AcfW;
-  localparam integer SeenLsb = CountLsb + CountW;
-  localparam integer HqLsb = SeenLsb + SeenW;
+  localparam integer HqLsb = CountLsb + CountW;
   localparam integer SeededLsb = HqLsb + Order;
   localparam integer HistoryLsb = AcfW;
   localparam integer NoiseFracLsb = HistoryLsb + SampleW;
@@ -137,6 +139,7 @@ module mh_nlp_path #(
   localparam integer LowLsb = WeightWLsb + WeightW;
   localparam integer LevelLsb = GainW;
   localparam integer NoiseLowTaps = 4;
+  localparam integer SeenLsb = NoiseHighW * (Order - NoiseLowTaps);
   localparam integer CoefLowTaps = 3;
   localparam [WordIdxW-1:0] WordHead = 0;
   localparam [WordIdxW-1:0] WordAcfLast = 6;
@@ -207,6 +210,7 @@ module mh_nlp_path #(
   reg fq_reg;
   reg q_reg;
   reg drop_reg;
+  reg [SmoothW-1:0] shift_reg;
   reg signed [DiffW-1:0] diff_reg;
   // The background adds the shifted difference modulo 2^43 (PowerW bits).
   // The sum lies between bg and ps, so the top bit is not needed.
@@ -263,6 +267,10 @@ module mh_nlp_path #(
   wire [WeightW:0] v_up = {1'b0, v_start} + {1'b0, fade};
   wire [WeightW:0] w_up = {1'b0, w_reg} + {1'b0, release_step};
 
+  // Seed and settling samples, tested on seen before its update
+  wire seed = seen_reg < SeedCount;
+  wire settle = seen_reg != SeenMax;
+
   // Drop the rounding remainders. Both mixes are convex, so the bits above
   // the sample only repeat its sign.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -308,7 +316,6 @@ module mh_nlp_path #(
         WordHead: begin
           acf_reg[0] <= load_data[AcfW-1:0];
           count_reg  <= load_data[CountLsb+:CountW];
-          seen_reg   <= load_data[SeenLsb+:SeenW];
           hq_reg     <= load_data[HqLsb+:Order];
           seeded_reg <= load_data[SeededLsb];
         end
@@ -334,6 +341,7 @@ module mh_nlp_path #(
           for (k = NoiseLowTaps + 1; k <= Order; k = k + 1) begin
             noise_reg[k][NoiseW-1:NoiseFracW] <= load_data[NoiseHighW*(k-NoiseLowTaps-1)+:NoiseHighW];
           end
+          seen_reg <= load_data[SeenLsb+:SeenW];
         end
         WordCoefLow: begin
           for (k = 1; k <= CoefLowTaps; k = k + 1) begin
@@ -393,13 +401,15 @@ module mh_nlp_path #(
       ps_reg <= ps_leak_reg + {prod_reg[PowerW-PowerShift-1:0], {PowerShift{1'b0}}};
     end
     if (calc_valid && (step == CalcBackground)) begin
-      if (fq_reg && !seen_reg[SeenW-1]) begin
-        bg_reg     <= ps_reg;
-        seeded_reg <= 1'b1;
+      if (fq_reg && seed) begin
+        bg_reg <= ps_reg;
       end else if (q_reg) begin
         bg_reg <= bg_reg + shifted_reg[PowerW-1:0];
       end else if (fq_reg) begin
         bg_reg <= bg_reg + (bg_reg >> RiseShift) + 1'b1;
+      end
+      if (fq_reg && settle) begin
+        seeded_reg <= 1'b1;
       end
     end
 
@@ -500,18 +510,21 @@ module mh_nlp_path #(
           esq_reg <= prod_reg[SquareW-1:0];
         end
         CalcQualify: begin
-          q_reg <= fq_reg && (!seen_reg[SeenW-1] ||
-              ({{QualifyShift{1'b0}}, ps_reg} <= {bg_reg, {QualifyShift{1'b0}}}));
+          q_reg <= fq_reg &&
+              (seed || ({{QualifyShift{1'b0}}, ps_reg} <= {bg_reg, {QualifyShift{1'b0}}}));
           // Test 8*ps against Bf << 11 as ps >> 8 against Bf. The two agree
           // exactly, because Bf << 8 has no bits below 2^8.
-          drop_reg <= fq_reg && seen_reg[SeenW-1] &&
+          drop_reg <= fq_reg && !seed &&
               (({ps_reg, {QualifyShift{1'b0}}} < {{QualifyShift{1'b0}}, bg_reg}) ||
               (ps_reg[PowerW-1:LevelDropShift] < {{LevelPadW{1'b0}}, fit_level_reg}));
           diff_reg <= $signed({1'b0, ps_reg}) - $signed({1'b0, bg_reg});
+          // Choose the shift a step ahead, so that a register drives the
+          // amount of the barrel shift.
+          shift_reg <= settle ? cfg_settle_smooth : cfg_smooth;
           excitation_reg <= excitation_rounded[ExcW+ExcShift-1:ExcShift];
         end
         CalcFeedFirst: begin
-          shifted_reg <= diff_reg >>> cfg_smooth;
+          shifted_reg <= diff_reg >>> shift_reg;
           feed_reg <= prod_reg[FeedW-1:0];
           feed_low_reg <= {{(FeedLowW - ProdLowW) {prod_low_reg[ProdLowW-1]}}, prod_low_reg} +
               FeedHalf;
@@ -598,7 +611,6 @@ module mh_nlp_path #(
       WordHead: begin
         write_data[AcfW-1:0] = acf_reg[0];
         write_data[CountLsb+:CountW] = count_reg;
-        write_data[SeenLsb+:SeenW] = seen_reg;
         write_data[HqLsb+:Order] = hq_reg;
         write_data[SeededLsb] = seeded_reg;
       end
@@ -625,6 +637,7 @@ module mh_nlp_path #(
           write_data[NoiseHighW*(lane-NoiseLowTaps-1)+:NoiseHighW] =
               noise_reg[lane][NoiseW-1:NoiseFracW];
         end
+        write_data[SeenLsb+:SeenW] = seen_reg;
       end
       default: begin
         if (write_word <= WordAcfLast) begin

@@ -48,7 +48,15 @@ module mh_nlp_sva #(
     input wire                        storing,
     input wire [                31:0] shaped,
     input wire                        start_shaped,
-    input wire                        seed_sample,
+    input wire                        settle_sample,
+    input wire                        background_step,
+    input wire                        seen_step,
+    input wire                        shift_step,
+    input wire [  `MH_NLP_SEEN_W-1:0] seen,
+    input wire                        seeded,
+    input wire [ `MH_NLP_POWER_W-1:0] bg,
+    input wire [                 7:0] smooth,
+    input wire [                 7:0] shift,
     input wire                        low_step,
     input wire [   `MH_NLP_LOW_W-1:0] low,
     input wire                        refit_accept,
@@ -76,7 +84,13 @@ module mh_nlp_sva #(
   localparam [`MH_NLP_WEIGHT_W-1:0] WeightOne = 17'h10000;
   localparam integer LowW = `MH_NLP_LOW_W;
   localparam integer LevelW = `MH_NLP_LEVEL_W;
+  localparam integer SeenW = `MH_NLP_SEEN_W;
+  localparam integer PowerW = `MH_NLP_POWER_W;
+  localparam integer SmoothW = `MH_NLP_BACKGROUND_SMOOTH_W;
+  localparam integer SilenceW = 10;
   localparam [LowW-1:0] LowMax = {LowW{1'b1}};
+  localparam [SeenW-1:0] SeenMax = {SeenW{1'b1}};
+  localparam [SmoothW-1:0] SettleShiftMax = 4;
 
   integer                 word;
 
@@ -98,7 +112,7 @@ module mh_nlp_sva #(
   // Context words written since the channel's restart
   reg     [    Depth-1:0] written_reg;
 
-  // Blocks that hold a seed sample
+  // Blocks that hold a settling sample
   reg     [         31:0] seeded_reg;
 
   // Level of the fit held for its strobe, and of the fit stored per channel
@@ -192,7 +206,7 @@ module mh_nlp_sva #(
     end
   end
 
-  // Track seed samples of each open block
+  // Track settling samples of each open block
   // The flag is kept here rather than read from the context, so that the
   // check covers the packing of the seeded bit and its clear at the close.
   always @(posedge clk) begin
@@ -203,7 +217,7 @@ module mh_nlp_sva #(
       if (close_start) begin
         seeded_reg[refit_channel] <= 1'b0;
       end
-      if (seed_sample) begin
+      if (settle_sample) begin
         seeded_reg[channel_reg] <= 1'b1;
       end
     end
@@ -254,7 +268,7 @@ module mh_nlp_sva #(
   a_close_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) (rec_taken && close_now) |-> !nlp_busy);
 
-  // A block with a seed sample starts the averages again
+  // A block with a settling sample starts the averages again
   a_seeded_unshaped :
   assert property (@(posedge clk) disable iff (!rst_n)
       close_start |-> (start_shaped == (shaped[refit_channel] && !seeded_reg[refit_channel])));
@@ -292,6 +306,23 @@ module mh_nlp_sva #(
   // Reaching 511 restarts the seed, so the low count never wraps
   a_low_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) low_step |-> (low != LowMax));
+
+  // seen stays at 1023 unless the seed starts again
+  a_seen_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (seen_step && (seen == SeenMax) && (bg[PowerW-1:SilenceW] != 0) && (low != LowMax))
+      |=> (seen == SeenMax));
+
+  // A record with seen saturated is no settling sample and leaves seeded alone
+  a_saturated_not_seeded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (background_step && (seen == SeenMax) && !seeded) |=> !seeded);
+
+  // Settling samples move bg with SMOOTH clamped at 4
+  a_settle_shift :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_step |->
+      (shift == (((seen != SeenMax) && (smooth > SettleShiftMax)) ? SettleShiftMax : smooth)));
 
   // Bf is zero without a fit, and otherwise the level of the last stored fit
   a_level_without_fit :
@@ -395,13 +426,23 @@ bind mh_nlp mh_nlp_sva #(
         (cfg_gate_reg == cfg_nlp_gate) && (cfg_ramp_reg == cfg_nlp_ramp) &&
         (cfg_qualify_reg == cfg_nlp_background[31:16]) &&
         (cfg_smooth_reg == cfg_nlp_background[7:0]) &&
+        (cfg_settle_smooth_reg ==
+            ((cfg_nlp_background[7:0] > 8'd4) ? 8'd4 : cfg_nlp_background[7:0])) &&
         (cfg_seed_reg == ((cfg_nlp_cng[15:0] == 16'd0) ? 16'd1 : cfg_nlp_cng[15:0]))),
     .close_start((state_reg == StLoad) && (step_reg == LoadStart) && close_reg),
     .storing(state_reg == StStore),
     .shaped(shaped_reg),
     .start_shaped(start_shaped),
-    .seed_sample(u_path.calc_valid && (u_path.step == u_path.CalcBackground) &&
-        u_path.fq_reg && !u_path.seen_reg[7]),
+    .settle_sample(u_path.calc_valid && (u_path.step == u_path.CalcBackground) &&
+        u_path.fq_reg && (u_path.seen_reg != {`MH_NLP_SEEN_W{1'b1}})),
+    .background_step(u_path.calc_valid && (u_path.step == u_path.CalcBackground)),
+    .seen_step(u_path.calc_valid && (u_path.step == u_path.CalcSeen) && u_path.fq_reg),
+    .shift_step(u_path.calc_valid && (u_path.step == u_path.CalcFeedFirst)),
+    .seen(u_path.seen_reg),
+    .seeded(u_path.seeded_reg),
+    .bg(u_path.bg_reg),
+    .smooth(cfg_nlp_background[7:0]),
+    .shift(u_path.shift_reg),
     .low_step(u_path.calc_valid && (u_path.step == u_path.CalcBackground) &&
         u_path.fq_reg && u_path.drop_reg),
     .low(u_path.low_reg),

@@ -6,6 +6,8 @@ package mh_ref_nlp_pkg;
   localparam int PhaseFrames = 80;
   localparam int Unity = 65536;
   localparam int FreshQuiet = 128;
+  localparam int SettleQuiet = 1023;
+  localparam int SettleShift = 4;
   localparam longint unsigned SilentLevel = 64'd1 << 10;
   localparam int DropRun = 511;
   localparam int FitLevelShift = 11;
@@ -152,7 +154,7 @@ package mh_ref_nlp_pkg;
     int unsigned rr;
     int unsigned kk;
 
-    // Start the averages again after a seed, also for a thin block
+    // Start the averages again after a seed or settling sample, also for a thin block
     if (fit.seeded) fit.shaped_before = 1'b0;
 
     fit.min_qualify = min_qualify;
@@ -413,6 +415,8 @@ package mh_ref_nlp_pkg;
       bit gate;
       bit fq;
       bit seed;
+      bit settle;
+      int shift;
       bit drop;
       bit q;
       longint unsigned drop_level;
@@ -453,26 +457,29 @@ package mh_ref_nlp_pkg;
         quiet = in.far ? 0 : ((quiet < 65535) ? quiet + 1 : 65535);
         fq = quiet >= taps;
         seed = seen < FreshQuiet;
+        settle = seen < SettleQuiet;
+        shift = (settle && smooth > SettleShift) ? SettleShift : smooth;
         drop_level = (bg > (fit_level << FitLevelShift)) ? bg : fit_level << FitLevelShift;
         drop = fq && !seed && (ps << QualifyShift) < drop_level;
         q = fq && (seed || ps <= (bg << QualifyShift));
         if (fq && seed) begin
           bg = ps;
-          seeded = 1'b1;
         end else if (q) begin
           difference = longint'(ps) - longint'(bg);
-          bg = longint'(bg) + (difference >>> smooth);
+          bg = longint'(bg) + (difference >>> shift);
         end else if (fq) begin
           bg = bg + (bg >> 12) + 1;
         end
         bg = bg & PowerMask;
 
-        // Start the seed again below the silence floor or after a long drop
+        // Count the seed, the settling samples and the drop run
         if (fq) begin
           low = drop ? low + 1 : 0;
           if (low > longest_low) longest_low = low;
           if (low == DropRun && bg >= SilentLevel) drop_seeds++;
-          seen = (bg < SilentLevel || low == DropRun) ? 0 : (seen < 255) ? seen + 1 : 255;
+          seen = (bg < SilentLevel || low == DropRun) ? 0 :
+              (seen < SettleQuiet) ? seen + 1 : SettleQuiet;
+          if (settle) seeded = 1'b1;
         end
         if (q) begin
           block[0] += e * e;

@@ -3410,14 +3410,16 @@ module mh_ref_selftest;
   task automatic test_cng_after_speech();
     int failed_before;
     failed_before = failed;
-    cng_after_speech_case(32'h0040_0008, -20.0);
-    cng_after_speech_case(32'h0040_0006, -10.0);
-    cng_after_speech_case(32'h0040_0007, -25.0);
+    cng_after_speech_case(32'h0040_0008, -20.0, -45.0);
+    cng_after_speech_case(32'h0040_0006, -10.0, -45.0);
+    cng_after_speech_case(32'h0040_0007, -25.0, -45.0);
+    cng_after_speech_case(32'h0040_000C, -10.0, -70.0);
     $display("comfort noise after speech: %0d failed", failed - failed_before);
   endtask
 
-  // Run one SMOOTH and speech level on both channels
-  task automatic cng_after_speech_case(bit [31:0] background, real speech_dbm0);
+  // Run one SMOOTH, speech level and background level on both channels
+  task automatic cng_after_speech_case(bit [31:0] background, real speech_dbm0,
+                                       real background_dbm0);
     mh_ref_channel channel[2];
     mh_plant_speech_script script[2];
     mh_ref_cfg_t cfg;
@@ -3428,15 +3430,22 @@ module mh_ref_selftest;
     real noise;
     longint frames;
     string label;
+    bit run_expected;
     cfg = mh_ref_default_cfg();
     cfg.nlp_enable = 32'h3;
     cfg.nlp_background = background;
     for (int c = 0; c < 2; c++) begin
       channel[c] = new(ShippedTaps, c);
-      script[c] = new(32'd1 * 131 + 32'(c) * 1009 + 17, c == 1, ShippedTaps, speech_dbm0);
+      script[c] = new(32'd1 * 131 + 32'(c) * 1009 + 17, c == 1, ShippedTaps, speech_dbm0,
+                      mh_plant_speech_script::Spurts, background_dbm0);
     end
     frames = script[0].samples();
-    label = $sformatf("SMOOTH %0d, speech %.0f dBm0", background[7:0], speech_dbm0);
+    label = $sformatf("SMOOTH %0d, speech %.0f dBm0 over %.0f dBm0", background[7:0],
+                      speech_dbm0, background_dbm0);
+
+    // Expect the drop run after speech 20 dB above the background, or 14 dB at SMOOTH 8 or more
+    run_expected = speech_dbm0 - background_dbm0 >= ((background[7:0] >= 8) ? 14.0 : 20.0);
+
     $display("comfort noise after speech, %s: %0d frames at %0d taps", label, frames,
              ShippedTaps);
 
@@ -3459,9 +3468,14 @@ module mh_ref_selftest;
     for (int c = 0; c < 2; c++) begin
       $display("  channel %0d: %0d seeds started by a drop of ps, longest drop %0d samples",
                c, channel[c].nlp.drop_seeds, channel[c].nlp.longest_low);
-      check_true($sformatf("%s, channel %0d: seed started again by a drop of %0d samples", label,
-                           c, SeedDropRun),
-                 channel[c].nlp.drop_seeds >= 1 && channel[c].nlp.longest_low == SeedDropRun);
+      if (run_expected) begin
+        check_true($sformatf("%s, channel %0d: seed started again by a drop of %0d samples",
+                             label, c, SeedDropRun),
+                   channel[c].nlp.drop_seeds >= 1 &&
+                   channel[c].nlp.longest_low == SeedDropRun);
+      end else begin
+        $display("  channel %0d: speech too soft for the drop run to be required", c);
+      end
       judge_cng($sformatf("%s, channel %0d first spurt", label, c), script[c], 0, 0);
       judge_cng($sformatf("%s, channel %0d later spurts", label, c), script[c], 1,
                 mh_plant_speech_script::Spurts - 1);
