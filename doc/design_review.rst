@@ -459,9 +459,9 @@ and the refit, and with them every case is within -1.23 to +1.33 dB (seed 1).
 Background after silence, x'Gx precision and unit budgets
 ---------------------------------------------------------
 
-These faults were found after the block had been laid out. B1, B2 and B5
-changed the specified arithmetic, B3 the layout constraints and B4 a bound
-checker.
+These faults were found after the block had been laid out. B1, B2, B5, B6, B7
+and B10 changed the specified arithmetic, B3 the layout constraints and B4 a
+bound checker. B8 and B9 have no fix yet.
 
 .. list-table::
    :header-rows: 1
@@ -479,7 +479,7 @@ checker.
        background of -45 dBm0 that appears after 1 s of silence played as
        silence for 11 s narrowband and 6 s wideband.
      - Serious
-     - A far-quiet sample that leaves ``bg`` below 2^10 sets ``seen`` to
+     - A far-quiet sample that leaves ``bg`` below 2^7 sets ``seen`` to
        zero, so a background after digital silence is taken from ``ps`` for
        its first 128 far-quiet samples, as after a restart.
      - ``cng_after_silence`` (within 2 dB from 0.5 s after the background
@@ -523,12 +523,74 @@ checker.
        background got comfort noise 8.7 dB (narrowband) and 4.6 dB (wideband)
        above the background.
      - Serious
-     - A run of 255 far-quiet samples with ``ps`` more than 9 dB below ``bg``
-       starts the seed again, and a block that holds a seed sample clears
-       ``shaped`` at its refit, so the next qualifying block starts ``B`` and
-       ``S`` from the new level.
+     - A long run of far-quiet samples with ``ps`` more than 9 dB below the
+       level starts the seed again, and a block that holds a seed sample
+       clears ``shaped`` at its refit, so the next qualifying block starts
+       ``B`` and ``S`` from the new level.
      - ``cng_after_speech`` at the small size and on the model alone at the
-       shipped size in ``selftest``, ``nlp`` with seed 2 and ``nlpwide``
-       (seeds started by a drop). With SMOOTH below 7, or speech less than
-       about 16 dB above the background, no seed starts again, and the level
-       takes up to about 240 ms (README known issues)
+       shipped size in ``selftest``, ``nlp`` and ``nlpwide`` (seeds started
+       by a drop)
+   * - B6
+     - The run of B5 compared ``ps`` with ``bg`` alone. With SMOOTH 6, ``bg``
+       followed ``ps`` too closely for the 9 dB to build up, while ``B``
+       still held the speech level, so the same input with speech at
+       -10 dBm0 got +12.2 dB (narrowband) and +11.0 dB (wideband) in the
+       first spurt, and with SMOOTH 7 and speech at -25 dBm0 +2.3 dB
+       narrowband.
+     - Serious
+     - The run compares ``ps`` with the larger of ``bg`` and the level of the
+       fit in effect (``Bf``, ``B >> 11`` of its refit), and it is 511
+       samples long, so the dips of a low-pass background do not complete
+       it.
+     - ``cng_loud_speech`` and ``cng_soft_speech`` at the small size, the
+       same inputs in ``selftest`` at the shipped size, ``nlp`` and
+       ``nlpwide`` (runs below ``Bf`` alone), ``refit`` (``done_level``)
+   * - B7
+     - After speech 50 dB or more above the background, the seed that the
+       run started took ``ps`` while it was still falling. With a large
+       SMOOTH, ``bg`` stayed there: +3.3 dB 1.95 s after speech 55 dB above
+       the background at SMOOTH 16, and +6.9 dB after 60 dB.
+     - Serious
+     - The first 1,023 far-quiet samples after a seed start are settling
+       samples, which move ``bg`` with a shift of at most 4 and mark their
+       block as seeded, so ``B`` and ``S`` start from a settled level.
+     - ``selftest`` (speech 60 dB above a -70 dBm0 background at SMOOTH 12),
+       ``nlp`` and ``nlpwide``
+   * - B8
+     - Conversation after a restart in near-end speech: near-end turns of 1
+       to 3 s (bursts 15 to 35 dB above the background, pauses of 20 to
+       200 ms) alternate with far-end turns. The rise of ``bg`` during the
+       bursts and the tails of the bursts that still qualify raise ``bg`` and
+       ``B`` by less than the 9 dB that the run needs. In a model of the
+       specification 5.3% of the far-end turns got comfort noise more than
+       2 dB off at SMOOTH 8 narrowband (up to +4.9 dB), 4.5% at SMOOTH 6 and
+       about half at SMOOTH 12 (up to +16 dB).
+     - Serious
+     - None yet (README known issues). A hold-off of about 256 samples after
+       a far-quiet sample above the bound, before samples qualify again, cut
+       the share at SMOOTH 8 to 0.8% in the model.
+     - None
+   * - B9
+     - The settling samples follow the near end whatever it sends. At SMOOTH
+       12 or more, speech that ends late in them, or a burst in them, leaves
+       ``bg`` where they end, and it returns from there with the shift
+       SMOOTH. After a restart in speech 30 dB above the background that
+       ended 538 to 698 far-quiet samples after the seed start, the level was
+       +8.6 dB 1 s later at SMOOTH 16 narrowband. A burst 6 dB above the
+       background from far-quiet sample 800 left +6.4 dB at 1 s.
+     - Serious
+     - None yet (README known issues). In a model of the specification, a
+       shift after the settling samples that grows with their count
+       (``min(SMOOTH, max(4, msb(seen - 1007))``, with a 20-bit ``seen``)
+       kept every such case within 1.9 dB.
+     - None
+   * - B10
+     - With the settling samples, the dips of ``bg`` over a quiet low-pass
+       background (a pole at 0.99, -86 to -90 dBm0) fell below the 2^10
+       floor of digital silence and started the seed 3 to 4 times as often,
+       and the level was more than 2 dB off 48% of the time against 21%.
+     - Minor
+     - The floor is 2^7. During digital silence ``ps`` settles at 63 or
+       below, so it still starts the seed on every far-quiet sample.
+     - ``cng_after_silence`` and ``nlp`` (digital silence), a model run of
+       the quiet case (not a test of the list)

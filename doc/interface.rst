@@ -1228,7 +1228,7 @@ The processor handles each record in this order::
         elif fq:            bg = bg + (bg >> 12) + 1
         if fq:
             low  = low + 1 if drop, else 0
-            seen = 0 if bg < 2^10 or low = 511, else min(seen + 1, 1023)
+            seen = 0 if bg < 2^7 or low = 511, else min(seen + 1, 1023)
             seeded = 1 if settle
         if q:
             R[0] = R[0] + e*e
@@ -1311,8 +1311,9 @@ near-end speech or a rise of the background, raises ``bg`` by about 1/4096 per
 sample. The first 1,023 far-quiet samples after the seed starts, seed samples
 included, are settling samples. In them the shift is at most 4, so that ``bg``
 reaches a ``ps`` that was still falling when the seed ended, and every block
-that holds one starts ``B`` and ``S`` again at its refit (below). The background never moves while the far end is active or has been
-within the last L samples.
+that holds one starts ``B`` and ``S`` again at its refit (below). The
+background never moves while the far end is active or has been within the
+last L samples.
 
 The bound is wide because ``ps`` averages only 64 samples. Over a strongly
 low-pass background (a pole at 0.99) it often exceeds twice its mean, and a
@@ -1320,15 +1321,17 @@ bound at 3 dB would reject about 30% of such samples and hold ``bg`` 2 to
 3.6 dB low.
 
 A restart starts the seed, and so does a far-quiet sample that leaves ``bg``
-below 2^10 or that ends a run of 511 far-quiet samples with ``ps`` more than
+below 2^7 or that ends a run of 511 far-quiet samples with ``ps`` more than
 9 dB below the larger of ``bg`` and the level of the fit in effect
 (``Bf << 11``, which is 0 while no fit is in effect). Only a far-quiet sample
 that is not that far below breaks the run. Far-end activity and missing
 samples hold it, as they hold ``bg``.
 
-The test against 2^10 uses ``bg`` after its update in the same record. Such a
-level is a mean power of e below a quarter of a squared unit, which in practice
-only digital silence gives (an idle or muted codec). During digital silence the
+The test against 2^7 uses ``bg`` after its update in the same record. Such a
+level is a mean power of e below 1/32 of a squared unit, which in practice only
+digital silence gives (an idle or muted codec), where ``ps`` settles at 63 or
+below. A higher floor would let the dips of a quiet low-pass background, which
+the settling samples follow, start the seed. During digital silence the
 seed starts again on every far-quiet sample, so a background that appears after
 it is followed directly for its first 128 far-quiet samples (16 ms narrowband,
 8 ms wideband), as after a restart.
@@ -1340,36 +1343,45 @@ that close during it fold the speech level into ``B``. Once the speech stops,
 ``ps`` falls with its time constant of 64 samples and ``bg`` follows it with
 the shift SMOOTH, but ``B``, and with it the ``Bf`` of the next fits, moves
 only a quarter of the way to ``bg`` per block. After speech about 20 dB or more
-above the background (14 dB or more at SMOOTH 8 or above) ``ps`` therefore
+above a white background (14 dB or more at SMOOTH 8 or above) ``ps`` therefore
 stays more than 9 dB below ``Bf`` or a slow ``bg`` for the whole run, and the
-run starts the seed again. After softer speech ``B`` returns to the background
-by itself. The run is 511 samples long (64 ms narrowband, 32 ms wideband), so
+run starts the seed again. Over a strongly low-pass background that takes
+about 30 dB at SMOOTH below 8 and 20 dB at SMOOTH 8. After softer speech ``B``
+returns to the background by itself. The run is 511 samples long (64 ms narrowband, 32 ms wideband), so
 that the dips of ``ps`` over a low-pass background do not start it. After very
 loud speech ``ps`` is still falling when the seed ends, and the settling
 samples carry ``bg`` and ``B`` down with it. ``ps`` falls by 80 dB in about 18
 of its time constants, which the run, the seed and the settling samples cover.
 A background that rises by more than 9 dB is not seeded again either. It is
-followed by the slow rise of ``bg``, and once it falls back by more than 9 dB
-below the level that ``bg`` has reached, the run starts the seed again.
+followed by the slow rise of ``bg``. When it falls back, ``bg`` follows with the
+shift SMOOTH, and the run starts the seed again only if ``ps`` stays more than
+9 dB below ``bg`` for the whole run. At SMOOTH 16, after a rise of 20 dB for
+1 s, the level stays about 8 dB high for seconds.
 
 Near-end speech less than about 10 dB above the background is not told from
 the background, in the seed samples or after them, because it does not raise
 the level by the 9 dB that the run needs. Once it stops, ``bg`` and ``B``
 return to the background with the shift SMOOTH and the time constant of 4
-blocks. ``bg`` takes about 2^SMOOTH far-quiet samples per 4 dB (about 2.7 s
-narrowband at SMOOTH 14), and with SMOOTH 43 or more a qualifying sample never
-raises it.
+blocks. ``bg`` falls by its first 4 dB in about 1.2 * 2^SMOOTH far-quiet
+samples and comes within 2 dB after about 2.5 * 2^SMOOTH (about 5 s narrowband
+at SMOOTH 14). After the settling samples, with SMOOTH 42 or more a qualifying
+sample never raises ``bg``. The settling samples follow whatever the near end
+sends, so speech that ends late in them, or a burst in them, leaves ``bg``
+where they end, and it returns from there with the shift SMOOTH in the same
+way.
 
 A block that holds a seed or settling sample clears ``shaped`` at its refit, so
 the first block with enough qualifying samples from then on starts ``B`` and
-``S`` from the level and shape of the new background (Refit). The comfort noise therefore
-takes the level of a background that appears after digital silence from the
-first block that closes after its seed, which is within 30 ms narrowband and
-20 ms wideband. After near-end speech 20 dB or more above the background that
-a seed took for the background, its level is within 2 dB of the background
-from about 90 ms of far-quiet samples after the end of the speech, and after
-speech 12 dB above it from about 180 ms. Far-end activity in between holds the
-run and delays this by as long.
+``S`` from the level and shape of the new background (Refit). The comfort
+noise therefore takes the level of a white background that appears after
+digital silence from the first block that closes after its seed, which is
+within 30 ms narrowband and 20 ms wideband. After near-end speech that a seed
+took for a white background, its level is within 2 dB of the background from
+about 90 ms of far-quiet samples (45 ms wideband) after the end of speech 20
+to 45 dB above it, about 2 ms (1 ms wideband) later for every further dB, and
+from about 180 ms (130 ms wideband) after speech 12 dB above it. Far-end
+activity in between delays this by its length plus 64 ms, because the L
+samples after it are not far-quiet.
 
 Refit
 ~~~~~

@@ -79,7 +79,7 @@ module mh_nlp_path #(
   localparam integer PowerShift = 6;
   localparam integer LeakShift = 6;
   localparam integer RiseShift = 12;
-  localparam integer SilenceW = 10;
+  localparam integer SilenceW = 7;
   localparam integer DiffW = PowerW + 1;
   localparam integer QualifyShift = 3;
   localparam integer LevelShift = 11;

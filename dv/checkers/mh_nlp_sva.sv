@@ -87,7 +87,7 @@ module mh_nlp_sva #(
   localparam integer SeenW = `MH_NLP_SEEN_W;
   localparam integer PowerW = `MH_NLP_POWER_W;
   localparam integer SmoothW = `MH_NLP_BACKGROUND_SMOOTH_W;
-  localparam integer SilenceW = 10;
+  localparam integer SilenceW = 7;
   localparam [LowW-1:0] LowMax = {LowW{1'b1}};
   localparam [SeenW-1:0] SeenMax = {SeenW{1'b1}};
   localparam [SmoothW-1:0] SettleShiftMax = 4;

@@ -8,7 +8,7 @@ package mh_ref_nlp_pkg;
   localparam int FreshQuiet = 128;
   localparam int SettleQuiet = 1023;
   localparam int SettleShift = 4;
-  localparam longint unsigned SilentLevel = 64'd1 << 10;
+  localparam longint unsigned SilentLevel = 64'd1 << 7;
   localparam int DropRun = 511;
   localparam int FitLevelShift = 11;
   localparam longint unsigned LfsrTaps = 64'h8020_0003;
