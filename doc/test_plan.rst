@@ -75,7 +75,8 @@ Parameter sets
      - 8
      - 4
      - 2
-     - 2,500 (1,500 in ``cng_after_silence`` and ``cng_after_speech``)
+     - 2,500 (1,500 in ``cng_after_silence``, ``cng_after_speech``,
+       ``cng_loud_speech`` and ``cng_soft_speech``)
      - Smallest legal size (credit and tail overrun), comfort noise after
        digital silence and after near-end speech
    * - erle
@@ -161,10 +162,20 @@ Tests
        plays the input of ``cng_after_speech`` into two model channels at the
        shipped size, a narrowband channel 0 of 512 taps and a wideband
        channel 1 of 1,024 taps, with the frames numbered from the strobe that
-       enables both. It applies the checks of ``cng_after_speech``. The levels
-       differ by +0.05 dB over 1,473 narrowband samples and +0.21 dB over
-       3,070 wideband samples in the first spurt after the speech, and by
-       -0.22 and -0.24 dB over the later spurts
+       enables both. It runs four cases over a background at -45 dBm0, with
+       ``NLP_BACKGROUND`` at its reset value (SMOOTH 8) and speech at
+       -20 dBm0, at 0x0040_0006 (SMOOTH 6) and speech at -10 dBm0, and at
+       0x0040_0007 (SMOOTH 7) and speech at -25 dBm0, and a fourth over a
+       background at -70 dBm0, at 0x0040_000C (SMOOTH 12) and speech at
+       -10 dBm0. Each run applies the checks of ``cng_after_speech``. The
+       speech is at least 20 dB above the background in every case, so each
+       channel must also start the seed again after a drop run of 511
+       samples. In the first spurt after the speech the levels differ by
+       +0.32, +0.32, +0.32 and +0.31 dB over 1,473 narrowband samples and by
+       +0.20, +0.19, +0.21 and +0.21 dB over 3,070 wideband samples, in the
+       order above. Over the later spurts they differ by -0.22, -0.37, -0.30
+       and -0.01 dB narrowband and by -0.24, -0.21, -0.23 and -0.14 dB
+       wideband
    * - ``filt_mem``
      - unit, unitsmall
      - Pass arithmetic, modes, saturation, fill masking and memory bus timing,
@@ -628,7 +639,8 @@ Tests
        refit, and refits that fit, fall back to a flat filter or are skipped.
        Blocks are folded into a channel's average, start a new one after a
        restart, and a silent block after a background on a restarted
-       channel is refit from the average. Sout within 180 cycles of
+       channel is refit from the average. That background lasts past the
+       settling samples of the restart. Sout within 180 cycles of
        ``rec_taken``, ``nlp_idle`` again within 200, and ``nlp_busy`` high
        from the cycle after ``rec_taken`` and low within 200 cycles of the
        last record. While the step computation
@@ -653,32 +665,54 @@ Tests
        rms, so the sample must not qualify and ``bg`` hardly moves. One
        phase runs with FADE, ATTACK and RELEASE at zero, and sets MIN_QUALIFY
        at each strobe to the count of the block that the frame will close or
-       one above it. The last phase takes four channels, two narrowband and
-       two wideband, through near-end speech that a seed takes for the
-       background, gated far-end talk with a fast attack, and a background
-       far below ``bg``, so that runs of 255 drop samples start the seed
-       again. Some runs are broken by one to six missing samples, by up to 40
-       samples of far-end activity or by a restart of the channel. Others are
-       held at 254 or 255 with missing samples until the record that closes
-       the channel's block, so that the close lands on the 255th drop sample
-       or on the first seed sample after it. The bench counts these cases
-       from the model's ``low``, ``seeded`` and seed count, and the run fails
-       unless it has a seed started by a drop, a run that reaches its seed
-       through a missing sample and one through far-end activity, a restart
-       inside a run, and a block closed on each of the two aimed samples. The
-       run also fails unless it has gate decisions with ERL +
-       ERLE exactly at THRESHOLD and one below it, and beyond the 16-bit
-       range, on records that would otherwise gate, each weight moving in one
-       sample with a zero step, blocks closed with their count at MIN_QUALIFY
-       and one below it, and a restart at the strobe that stores the
-       channel's held fit. The bench fails when ``+TEST`` is missing or names
-       another test.
+       one above it. The last phase takes four channels, two narrowband and two
+       wideband, through near-end speech that a seed takes for the background,
+       gated far-end talk with a fast attack, and a background far below ``bg``
+       or ``Bf << 11``, so that runs of 511 drop samples start the seed again.
+       The speech lasts until the settling samples after its seed are over,
+       because no run starts while ``bg`` and ``B`` settle. The phase first
+       runs with SMOOTH at 0, where ``bg`` follows ``ps`` exactly, so that the
+       runs after speech are below ``Bf << 11`` alone. The channels are then
+       restarted on their background alone until a fit of it is in effect, and
+       MIN_QUALIFY is set to 65535, so that no refit installs another. A
+       silence starts the seed again, speech in that seed raises ``bg``, and
+       the background after it gives a run below ``bg`` alone while the
+       background's ``Bf`` is in effect. Each channel then refits at the reset
+       settings and plays the new fit in gated far-end talk, because ``bg`` and
+       the seeds reach Sout only through a fit. The channels are restarted into
+       speech until a fit of the speech is in effect, and restarted again with
+       MIN_QUALIFY at 65535. That gives runs below ``bg`` with no fit in
+       effect, and more runs if ``Bf`` were kept over the restart. The phase
+       ends with 4,800 frames at the reset settings, without a restart. Some
+       runs are broken by one to six missing samples, by up to 40 samples of
+       far-end activity or by a restart of the channel. Others are held at 510
+       or 511 with missing samples until the record that closes the channel's
+       block, so that the close lands on the 511th drop sample or on the first
+       seed sample after it. For every drop sample the bench finds from ``ps``
+       after the record and ``bg`` and ``Bf`` before it whether ``8*ps`` was
+       below ``bg``, below ``Bf << 11`` or both, and it fails when the model's
+       ``low`` counts any other set of samples. It counts the other cases from
+       the model's ``low``, ``seeded`` and seed count. The run fails unless it
+       has a seed started by a drop, seeds started by a run below ``bg`` alone,
+       by a run below ``Bf << 11`` alone and by a run below ``bg`` alone with a
+       nonzero ``Bf`` in effect, a run that reaches its seed through a missing
+       sample and one through far-end activity, a restart inside a run, and a
+       block closed on each of the two aimed samples. The run also fails unless
+       it has gate decisions with ERL + ERLE exactly at THRESHOLD and one below
+       it, and beyond the 16-bit range, on records that would otherwise gate,
+       each weight moving in one sample with a zero step, blocks closed with
+       their count at MIN_QUALIFY and one below it, and a restart at the strobe
+       that stores the channel's held fit. The bench fails when ``+TEST`` is
+       missing or names another test.
    * - ``refit``
      - unitrefit
      - Every refit of ``mh_nlp_refit`` against the bench's own reading of the
        refit pseudo-code on 32 channels: ``a[1..6]``, ``g``, ``done_ok``,
        ``done_shaped`` and the number of reciprocal requests, with the
-       bench's own copy of ``S`` and ``B`` of every channel. Blocks are white,
+       bench's own copy of ``S`` and ``B`` of every channel. ``done_level``
+       must equal the bench's ``B >> 11`` on every refit that installs a fit,
+       and the run fails unless it was checked, was nonzero and reached
+       2^31. Blocks are white,
        coloured, resonant, sinusoidal or constant signals with and without
        qualifying gaps, arbitrary lag sets, lags that put ``kq`` on both sides
        of the guard, and R[0] = 0 on an empty and on a filled average, with
@@ -747,14 +781,15 @@ Tests
        0.2 s and must agree within 2 dB, and every Sout write must equal the
        processor model. The log also gives ``B/4096`` of the fits heard, which
        separates the level tracking from the excitation arithmetic. With seed
-       1 the white and 0.9 cases are within -0.40 to +0.71 dB and the 0.99
-       cases within -1.26 to +1.37 dB. A 0.8 s window of a background with a
+       1 the white and 0.9 cases are within -0.40 to +1.12 dB and the 0.99
+       cases within -1.27 to +1.38 dB. A 0.8 s window of a background with a
        pole at 0.99 holds few independent stretches, and over seeds 1 to 3 the
-       differences of these cases scatter by about 1 dB (standard deviation).
-       Seed 3, which is not in the test list, misses the target by 0.09 dB in
-       the narrowband case at -70 dBm0. In seeds 1 to 3 no drop of ``ps``
+       differences of these cases scatter by about 0.9 dB (standard
+       deviation), from -1.27 to +1.87 dB. Seeds 2 and 3, which are not in the
+       test list, meet the target as well. In seeds 1 to 3 no drop of ``ps``
        starts a seed, and the longest run of far-quiet samples more than
-       9 dB below ``bg`` is 69 samples
+       9 dB below ``bg`` or ``Bf << 11`` is 233 samples (seed 1, against 23
+       and 19 samples in seeds 2 and 3)
    * - ``nlp_gating``
      - mid
      - The gate closes on far-end speech and opens at its end and on double
@@ -848,12 +883,26 @@ Tests
        less than half of the spurts' samples (800 narrowband and 1,600
        wideband samples a spurt), because the level must be judged on the
        spurt as a whole and 800 samples measure it to about 0.2 dB. With seed 1
-       the levels in the first spurt differ by +0.05 dB over 1,473
-       narrowband samples and +0.21 dB over 3,073 wideband samples, and by
+       the levels in the first spurt differ by +0.07 dB over 1,473
+       narrowband samples and +0.20 dB over 3,073 wideband samples, and by
        -0.21 and -0.24 dB over the later spurts. The log gives the seeds that
        a drop of ``ps`` started (one on each channel here) and the longest
        run of such samples, which ``cng_level``, ``cng_level_low`` and
        ``nlp`` report as well
+   * - ``cng_loud_speech``
+     - small
+     - The input of ``cng_after_speech`` with the near-end speech at -10 dBm0
+       and ``NLP_BACKGROUND`` written to 0x0040_0006 (SMOOTH 6) before the
+       channels are enabled, judged on the first spurt after the speech, where
+       the run ends. With seed 1 the levels differ by +0.13 dB over 1,473
+       narrowband samples and +0.19 dB over 3,073 wideband samples, and each
+       channel starts the seed again once after a drop run of 511 samples
+   * - ``cng_soft_speech``
+     - small
+     - As ``cng_loud_speech``, with the speech at -25 dBm0 and
+       ``NLP_BACKGROUND`` at 0x0040_0007 (SMOOTH 7). With seed 1 the levels
+       differ by +0.10 dB over 1,473 narrowband samples and +0.20 dB over
+       3,073 wideband samples
 
 Every test runs with seed 1. ``random_traffic`` and ``reset_mid_traffic``
 also run with seeds 2 and 3, and ``strobe_edge_beats``, ``port_errors``,

@@ -11,6 +11,8 @@ module mh_nlp_refit_tb;
   localparam int GainW = 24;
   localparam int BgW = 43;
   localparam int LevelShift = 2;
+  localparam int LevelW = 32;
+  localparam int FitLevelShift = 11;
   localparam int Channels = 32;
   localparam int RecipLatency = 12;
   localparam int FitCycles = 238;
@@ -76,6 +78,7 @@ module mh_nlp_refit_tb;
   wire done_ok;
   wire [125:0] done_coef;
   wire [GainW-1:0] done_gain;
+  wire [LevelW-1:0] done_level;
   wire done_shaped;
   wire lp_recip_req;
   wire [`MH_RECIP_IN_W-1:0] lp_recip_in;
@@ -100,6 +103,7 @@ module mh_nlp_refit_tb;
       .done_ok(done_ok),
       .done_coef(done_coef),
       .done_gain(done_gain),
+      .done_level(done_level),
       .done_shaped(done_shaped),
       .lp_recip_req(lp_recip_req),
       .lp_recip_in(lp_recip_in),
@@ -139,6 +143,9 @@ module mh_nlp_refit_tb;
   int zero_from_average;
   int long_chains;
   int exact_timings;
+  int level_checks;
+  int level_nonzero;
+  int level_top;
   longint stall_cycles;
   longint max_latency;
   real max_coef_error;
@@ -152,6 +159,7 @@ module mh_nlp_refit_tb;
   logic got_ok;
   logic [125:0] got_coef;
   logic [GainW-1:0] got_gain;
+  logic [LevelW-1:0] got_level;
   logic [`MH_CH_W-1:0] got_channel;
   logic got_shaped;
   int takes;
@@ -656,6 +664,7 @@ module mh_nlp_refit_tb;
         got_ok = done_ok;
         got_coef = done_coef;
         got_gain = done_gain;
+        got_level = done_level;
         got_channel = done_channel;
         got_shaped = done_shaped;
         done_count++;
@@ -698,6 +707,7 @@ module mh_nlp_refit_tb;
   task automatic run_block(Block block, int gap);
     longint expected_coef [Order];
     longint expected_gain;
+    longint expected_level;
     int outcome, guard_order, lead, previous_done, expected_takes;
     bit installs;
     bit shaped_before;
@@ -809,6 +819,16 @@ module mh_nlp_refit_tb;
       if (longint'(got_gain) != expected_gain) begin
         fail($sformatf("%s: g = %0d, expected %0d", block.label, got_gain, expected_gain));
       end
+
+      // Check Bf, which the processor installs with the fit
+      expected_level = level_after >> FitLevelShift;
+      level_checks++;
+      if (got_level != 0) level_nonzero++;
+      if (expected_level >= (64'd1 << (LevelW - 1))) level_top++;
+      if (longint'(got_level) != expected_level) begin
+        fail($sformatf("%s: done_level %0d, expected B >> 11 = %0d (B = %0d)", block.label,
+                       got_level, expected_level, level_after));
+      end
     end
 
     // Hold the fit against the float predictor on the same average
@@ -897,6 +917,8 @@ module mh_nlp_refit_tb;
         "longest refit %0d cycles, request stall cycles %0d, back-to-back starts %0d, resets in a refit %0d",
         max_latency, stall_cycles, back_to_back, resets_in_refit);
     $display("six-order fits timed against %0d cycles plus waits: %0d", FitCycles, exact_timings);
+    $display("done_level checked on %0d fits, %0d of them nonzero, %0d at 2^31 or above",
+             level_checks, level_nonzero, level_top);
     if (error_count == 0) begin
       $display("TEST refit PASSED (%0d refits, %0d cycles)", done_count, cycle);
       $finish;
@@ -1091,6 +1113,9 @@ module mh_nlp_refit_tb;
     zero_from_average = 0;
     long_chains = 0;
     exact_timings = 0;
+    level_checks = 0;
+    level_nonzero = 0;
+    level_top = 0;
     waits = 0;
     for (int c = 0; c < Channels; c++) clear_chain(c);
     foreach (outcome_count[i]) outcome_count[i] = 0;
@@ -1135,6 +1160,9 @@ module mh_nlp_refit_tb;
     if (left_shifts == 0 || exact_shifts == 0 || right_shifts == 0)
       fail("a normalization direction was never used");
     if (gain_zero == 0 || gain_large == 0) fail("g never reached zero or 2^23");
+    if (level_checks == 0) fail("done_level was never checked");
+    if (level_nonzero == 0) fail("done_level was never nonzero");
+    if (level_top == 0) fail("done_level never reached 2^31");
     if (float_checked < 20)
       fail($sformatf("only %0d fits held against the float predictor", float_checked));
     if (boundary_hits != 4)

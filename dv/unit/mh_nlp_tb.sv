@@ -1094,7 +1094,13 @@ module mh_nlp_tb #(
   // Drop runs
 
   localparam int DropChannels = 4;
-  localparam int DropFrames = 2000;
+  localparam int SeedRun = 511;
+  localparam int SettleRun = 1023;
+  localparam int FitShift = 11;
+  localparam int DropFrames = 4800;
+  localparam int BelowFitFrames = 3200;
+  localparam int SettleFrames = 320;
+  localparam int HoldLimit = 3000;
 
   // Stages of a drop channel
   localparam int StageSpeech = 0;
@@ -1102,6 +1108,9 @@ module mh_nlp_tb #(
   localparam int StageQuiet = 2;
   localparam int StageAfter = 3;
   localparam int StageTail = 4;
+  localparam int StageSettle = 5;
+  localparam int StageSilence = 6;
+  localparam int StageHold = 7;
 
   // What breaks into a drop run
   localparam int BreakAim = 0;
@@ -1111,6 +1120,13 @@ module mh_nlp_tb #(
   localparam int BreakAimSeed = 4;
   localparam int BreakNone = 5;
   localparam int BreakKinds = 6;
+
+  // What a drop sample is below: bg alone, Bf << 11 alone, or both. A run whose samples were
+  // not all of one kind counts as mixed.
+  localparam int SourceBg = 0;
+  localparam int SourceFit = 1;
+  localparam int SourceBoth = 2;
+  localparam int Sources = 3;
 
   int drop_channel[DropChannels];
   int drop_stage[DropChannels];
@@ -1122,14 +1138,56 @@ module mh_nlp_tb #(
   bit drop_restart[DropChannels];
   bit drop_held_missing[DropChannels];
   bit drop_held_far[DropChannels];
+  int drop_talk_min;
+  int drop_talk_max;
+  int drop_restart_stage;
+  bit drop_plain;
+  bit drop_hold_speech;
+  bit drop_hold_seed;
+  bit drop_hold_tail;
+  int drop_next_break;
   longint drop_seeds_start;
   longint drop_broken[BreakKinds];
   longint drop_seeds_through[BreakKinds];
   longint drop_aim_holds;
+  int run_samples[DropChannels][Sources];
+  bit run_unfitted[DropChannels];
+  longint drop_samples_of[Sources];
+  longint drop_runs_of[Sources];
+  longint drop_seeds_of[Sources];
+  longint drop_seeds_bg_fitted;
+  longint drop_samples_bg_fitted;
 
   function automatic void drop_clear(int index);
     drop_held_missing[index] = 1'b0;
     drop_held_far[index] = 1'b0;
+  endfunction
+
+  // Start near-end speech. It lasts until the settling samples of the seed are over and then
+  // 40 to 160 frames more, because bg and B follow ps closely while they settle, and no run
+  // would start after shorter speech.
+  function automatic void drop_speak(int index);
+    drop_stage[index] = StageSpeech;
+    drop_left[index]  = draw_range(40, 160);
+  endfunction
+
+  // Count a run that ended by its kind, and whether it started the seed
+  function automatic void drop_end_run(int index, bit seeded);
+    int kind;
+    if (run_samples[index][SourceBg] + run_samples[index][SourceFit] +
+        run_samples[index][SourceBoth] == 0)
+      return;
+    if (run_samples[index][SourceFit] == 0 && run_samples[index][SourceBoth] == 0) kind = SourceBg;
+    else if (run_samples[index][SourceBg] == 0 && run_samples[index][SourceBoth] == 0)
+      kind = SourceFit;
+    else kind = SourceBoth;
+    drop_runs_of[kind]++;
+    if (seeded) begin
+      drop_seeds_of[kind]++;
+      if (kind == SourceBg && !run_unfitted[index]) drop_seeds_bg_fitted++;
+    end
+    for (int s = 0; s < Sources; s++) run_samples[index][s] = 0;
+    run_unfitted[index] = 1'b0;
   endfunction
 
   // Background, speech or far-end talk, with the break of the run laid over it
@@ -1146,18 +1204,19 @@ module mh_nlp_tb #(
     case (drop_stage[index])
       StageSpeech: value += drop_speech[index] * gauss();
       StageTalk, StageTail: plan.in.far = 1'b1;
+      StageSilence: value = 0.0;
       StageQuiet: begin
         case (drop_break[index])
-          // Hold the run at 254 with missing samples until the record that closes the block
+          // Hold the run at 510 with missing samples until the record that closes the block
           BreakAim: begin
-            if (low == DropRun - 1 && !model[channel].closes_now()) begin
+            if (low == SeedRun - 1 && !model[channel].closes_now()) begin
               plan.in.missing = 1'b1;
               drop_aim_holds++;
             end
           end
-          // Hold it at 255 instead, so that the close lands on the first seed sample
+          // Hold it at 511 instead, so that the close lands on the first seed sample
           BreakAimSeed: begin
-            if (low == DropRun && !model[channel].closes_now()) begin
+            if (low == SeedRun && !model[channel].closes_now()) begin
               plan.in.missing = 1'b1;
               drop_aim_holds++;
             end
@@ -1196,62 +1255,112 @@ module mh_nlp_tb #(
     return plan;
   endfunction
 
+  // Tell what a drop sample was below, from ps after the record and bg and Bf before it. The
+  // model must count exactly the drop samples that this reading finds.
+  function automatic void drop_source(int index, plan_t plan, int low_before, int seen_before,
+                                      longint unsigned bg_before, longint unsigned fit_before);
+    int channel;
+    int taps;
+    int kind;
+    bit far_quiet;
+    bit below_bg;
+    bit below_fit;
+    bit expected_drop;
+    bit model_drop;
+    longint unsigned scaled;
+    channel = drop_channel[index];
+    taps = plan.in.wideband ? MAX_TAPS : MAX_TAPS / 2;
+    far_quiet = !plan.in.missing && model[channel].quiet >= taps;
+    scaled = model[channel].ps << 3;
+    below_bg = scaled < bg_before;
+    below_fit = scaled < fit_before;
+    expected_drop = far_quiet && seen_before >= FreshQuiet && (below_bg || below_fit);
+    model_drop = model[channel].low == low_before + 1;
+    if (model_drop != expected_drop) begin
+      fail($sformatf(
+           "channel %0d: model low %0d after %0d, drop expected %0d (ps %0d, bg %0d, Bf << 11 %0d, seen %0d)",
+           channel, model[channel].low, low_before, expected_drop, model[channel].ps, bg_before,
+           fit_before, seen_before));
+    end
+    if (!model_drop) return;
+
+    // Count the sample into its run
+    kind = (below_bg && below_fit) ? SourceBoth : below_bg ? SourceBg : SourceFit;
+    drop_samples_of[kind]++;
+    if (kind == SourceBg && fit_before != 0) drop_samples_bg_fitted++;
+    run_samples[index][kind]++;
+    if (fit_before == 0) run_unfitted[index] = 1'b1;
+  endfunction
+
   // Count the breaks from the model, then move the stage on
   function automatic void drop_note(int index, int low_before, longint seeds_before,
                                     longint closed_before, bit missing, bit far);
     int channel;
     bit ended;
     bit done;
+    bit settling;
     channel = drop_channel[index];
     ended   = model[channel].drop_seeds != seeds_before;
 
     // Note a break in the middle of a run
-    if (missing && low_before > 0 && low_before < DropRun - 1) begin
+    if (missing && low_before > 0 && low_before < SeedRun - 1) begin
       if (!drop_held_missing[index]) drop_broken[BreakMissing]++;
       drop_held_missing[index] = 1'b1;
     end
-    if (far && low_before > 0 && low_before < DropRun) begin
+    if (far && low_before > 0 && low_before < SeedRun) begin
       if (!drop_held_far[index]) drop_broken[BreakFar]++;
       drop_held_far[index] = 1'b1;
     end
 
     // Note the end of the run
     if (ended) begin
+      if (model[channel].low != SeedRun)
+        fail($sformatf("channel %0d: model started a seed with low at %0d", channel,
+                       model[channel].low));
       if (drop_held_missing[index]) drop_seeds_through[BreakMissing]++;
       if (drop_held_far[index]) drop_seeds_through[BreakFar]++;
       if (model[channel].closed_frame != closed_before) drop_broken[BreakAim]++;
+      drop_end_run(index, 1'b1);
       drop_clear(index);
     end else if (!model[channel].fresh && model[channel].low == 0) begin
+      drop_end_run(index, 1'b0);
       drop_clear(index);
     end
-    if (low_before == DropRun && !missing && model[channel].seeded &&
+    if (low_before == SeedRun && !missing && model[channel].seeded &&
         model[channel].closed_frame != closed_before)
       drop_broken[BreakAimSeed]++;
 
     // Move the stage on
-    if (drop_stage[index] != StageQuiet && drop_left[index] > 0) drop_left[index]--;
+    settling = model[channel].fresh || model[channel].seen < SettleRun;
+    if (drop_stage[index] != StageQuiet && drop_left[index] > 0 &&
+        !(drop_stage[index] == StageSpeech && settling))
+      drop_left[index]--;
     case (drop_stage[index])
       StageSpeech: begin
-        if (drop_left[index] == 0) begin
+        if (drop_left[index] == 0 && drop_hold_speech) begin
+          drop_stage[index] = StageHold;
+        end else if (drop_left[index] == 0) begin
           drop_stage[index] = StageTalk;
-          drop_left[index]  = draw_range(30, 100);
+          drop_left[index]  = draw_range(drop_talk_min, drop_talk_max);
         end
       end
       StageTalk: begin
         if (drop_left[index] == 0) begin
           drop_stage[index] = StageQuiet;
-          drop_break[index] = (drop_runs[index] + index) % BreakKinds;
+          drop_break[index] = drop_plain ? BreakNone : drop_next_break;
+          if (!drop_plain) drop_next_break = (drop_next_break + 1) % BreakKinds;
           drop_runs[index]++;
-          drop_target[index] = draw_range(20, 200);
+          drop_target[index] = draw_range(20, 400);
           drop_left[index] = (drop_break[index] == BreakMissing) ?
               draw_range(1, 6) : (drop_break[index] == BreakFar) ? draw_range(1, 40) : 0;
         end
       end
       StageQuiet: begin
-        done = (drop_break[index] == BreakAimSeed) ? low_before == DropRun && !missing : ended;
-        if (done && chance(500)) begin
-          drop_stage[index] = StageSpeech;
-          drop_left[index]  = draw_range(160, 320);
+        done = (drop_break[index] == BreakAimSeed) ? low_before == SeedRun && !missing : ended;
+        if (done && drop_hold_seed) begin
+          drop_stage[index] = StageHold;
+        end else if (done && chance(500)) begin
+          drop_speak(index);
         end else if (done) begin
           drop_stage[index] = StageAfter;
           drop_left[index]  = draw_range(150, 300);
@@ -1263,7 +1372,15 @@ module mh_nlp_tb #(
           drop_left[index]  = draw_range(40, 120);
         end
       end
-      default: if (drop_left[index] == 0) drop_restart[index] = 1'b1;
+      // Speak into the seed that the silence starts
+      StageSilence: begin
+        if (ended || model[channel].seen == 0) drop_speak(index);
+      end
+      StageSettle, StageHold: ;
+      default: begin
+        if (drop_left[index] == 0 && drop_hold_tail) drop_stage[index] = StageHold;
+        else if (drop_left[index] == 0) drop_restart[index] = 1'b1;
+      end
     endcase
   endfunction
 
@@ -1271,14 +1388,30 @@ module mh_nlp_tb #(
     plan_t plan;
     int channel;
     int low_before;
+    int seen_before;
+    longint unsigned bg_before;
+    longint unsigned fit_before;
     longint seeds_before;
     longint closed_before;
     channel = drop_channel[index];
-    low_before = model[channel].fresh ? 0 : model[channel].low;
+
+    // Take the state that the record starts from, which is zero on a restart
+    low_before = 0;
+    seen_before = 0;
+    bg_before = 0;
+    fit_before = 0;
+    if (!model[channel].fresh) begin
+      low_before = model[channel].low;
+      seen_before = model[channel].seen;
+      bg_before = model[channel].bg;
+      fit_before = longint'(model[channel].fit_level) << FitShift;
+    end
     seeds_before = model[channel].drop_seeds;
     closed_before = model[channel].closed_frame;
+
     plan = drop_record(index, subframe);
     offer(plan, 8);
+    drop_source(index, plan, low_before, seen_before, bg_before, fit_before);
     drop_note(index, low_before, seeds_before, closed_before, plan.in.missing, plan.in.far);
   endtask
 
@@ -1290,13 +1423,14 @@ module mh_nlp_tb #(
     for (int i = 0; i < DropChannels; i++) begin
       if (!drop_restart[i]) continue;
       channel = drop_channel[i];
-      if (!model[channel].fresh && model[channel].low > 0 && model[channel].low < DropRun)
+      if (!model[channel].fresh && model[channel].low > 0 && model[channel].low < SeedRun)
         drop_broken[BreakRestart]++;
       restart[channel] = 1'b1;
       drop_restart[i]  = 1'b0;
+      drop_end_run(i, 1'b0);
       drop_clear(i);
-      drop_stage[i] = StageSpeech;
-      drop_left[i]  = draw_range(160, 320);
+      drop_speak(i);
+      drop_stage[i] = drop_restart_stage;
     end
     strobe(restart, next_enable, next_gate, next_ramp, next_back, next_cng, draw_range(0, 40));
     repeat (draw_range(0, 4)) tick();
@@ -1304,7 +1438,47 @@ module mh_nlp_tb #(
     for (int i = 0; i < DropChannels; i++) if (wideband[drop_channel[i]]) drop_offer(i, 1'b1);
   endtask
 
-  task automatic phase_drops(int count);
+  function automatic string drop_kinds();
+    return $sformatf(
+        "runs below bg alone %0d (%0d seeded), below Bf << 11 alone %0d (%0d seeded), mixed %0d (%0d seeded)",
+        drop_runs_of[SourceBg], drop_seeds_of[SourceBg], drop_runs_of[SourceFit],
+        drop_seeds_of[SourceFit], drop_runs_of[SourceBoth], drop_seeds_of[SourceBoth]);
+  endfunction
+
+  task automatic drop_part(string label, int count);
+    for (int f = 0; f < count; f++) begin
+      drop_frame();
+      if ((f + 1) % 400 == 0) progress(label);
+    end
+    progress(label);
+    $display("[%0d] %s: %s", cycle, label, drop_kinds());
+  endtask
+
+  // Run frames until every drop channel holds
+  task automatic drop_until_held(string label);
+    bit held;
+    int count;
+    held = 1'b0;
+    for (count = 0; count < HoldLimit && !held; count++) begin
+      drop_frame();
+      held = 1'b1;
+      for (int i = 0; i < DropChannels; i++) if (drop_stage[i] != StageHold) held = 1'b0;
+    end
+    if (!held) fail($sformatf("%s: a drop channel did not reach its hold in %0d frames", label,
+                              HoldLimit));
+    progress($sformatf("%s, %0d frames", label, count));
+    $display("[%0d] %s: %s", cycle, label, drop_kinds());
+  endtask
+
+  // Move every drop channel from its hold on to the background before far-end talk
+  function automatic void drop_release();
+    for (int i = 0; i < DropChannels; i++) begin
+      drop_stage[i] = StageAfter;
+      drop_left[i]  = draw_range(150, 300);
+    end
+  endfunction
+
+  task automatic phase_drops();
     bit [31:0] restart;
     int channel;
 
@@ -1325,31 +1499,97 @@ module mh_nlp_tb #(
       back_state[channel][0] = 0.0;
       back_state[channel][1] = 0.0;
       drop_speech[i] = real'(draw_range(1500, 5000));
-      drop_stage[i] = StageSpeech;
-      drop_left[i] = draw_range(160, 320);
+      drop_speak(i);
       drop_runs[i] = 0;
       drop_restart[i] = 1'b0;
       drop_clear(i);
+      for (int s = 0; s < Sources; s++) run_samples[i][s] = 0;
+      run_unfitted[i] = 1'b0;
       drop_seeds_start += model[channel].drop_seeds;
       restart[channel] = 1'b1;
       next_enable[channel] = 1'b1;
     end
     foreach (drop_broken[k]) drop_broken[k] = 0;
     foreach (drop_seeds_through[k]) drop_seeds_through[k] = 0;
+    foreach (drop_samples_of[k]) drop_samples_of[k] = 0;
+    foreach (drop_runs_of[k]) drop_runs_of[k] = 0;
+    foreach (drop_seeds_of[k]) drop_seeds_of[k] = 0;
+    drop_seeds_bg_fitted = 0;
+    drop_samples_bg_fitted = 0;
     drop_aim_holds = 0;
+    drop_next_break = 0;
 
-    // Use the reset settings with a fast attack, so that gated records play the fitted noise
+    // Use the reset settings with a fast attack, so that gated records play the fitted noise.
+    // SMOOTH 0 lets bg follow ps exactly, so that only the level of the fit starts a run. Far-end
+    // talk is kept short, because bg holds over it while ps falls, and a long talk would put the
+    // first far-quiet samples below bg as well.
     next_gate = 32'h0400_1200;
     next_ramp = 32'h0800_4000;
-    next_back = 32'h0040_0008;
+    next_back = 32'h0040_0000;
+    drop_talk_min = 10;
+    drop_talk_max = 40;
+    drop_restart_stage = StageSpeech;
+    drop_plain = 1'b0;
+    drop_hold_speech = 1'b0;
+    drop_hold_seed = 1'b0;
+    drop_hold_tail = 1'b0;
     strobe(restart, next_enable, next_gate, next_ramp, next_back, next_cng, 0);
+    drop_part("drop runs below the fit", BelowFitFrames);
 
-    // Run the channels through speech, far-end talk and drops
-    for (int f = 0; f < count; f++) begin
-      drop_frame();
-      if ((f + 1) % 400 == 0) progress("drop runs");
+    // Restart the channels on their background alone, so that each installs a fit at its level
+    next_back = 32'h0040_0008;
+    drop_talk_min = 30;
+    drop_talk_max = 100;
+    drop_restart_stage = StageSettle;
+    for (int i = 0; i < DropChannels; i++) drop_restart[i] = 1'b1;
+    drop_part("fits of the background", SettleFrames);
+    for (int i = 0; i < DropChannels; i++) begin
+      if (!model[drop_channel[i]].fit || model[drop_channel[i]].fit_level == 0)
+        fail($sformatf("channel %0d: no fit of its background in effect", drop_channel[i]));
     end
-    progress("drop runs");
+
+    // Skip every refit, so that the fit stays at the background level. A silence starts a run
+    // that seeds again, speech in the seed raises bg, and the background after it is below bg
+    // alone. Each channel holds after that run.
+    next_back = 32'hFFFF_0008;
+    drop_plain = 1'b1;
+    drop_hold_seed = 1'b1;
+    for (int i = 0; i < DropChannels; i++) drop_stage[i] = StageSilence;
+    drop_until_held("drop runs above the fit");
+
+    // Refit again without a restart, so that the fits take bg and the seed of that run, and
+    // play them in gated far-end talk. Only a fit carries bg and the seeds to Sout.
+    next_back = 32'h0040_0008;
+    drop_hold_seed = 1'b0;
+    drop_hold_tail = 1'b1;
+    drop_release();
+    drop_until_held("fits after the runs above the fit");
+
+    // Restart into speech, so that a fit at the speech level is in effect when the channels are
+    // restarted again. A Bf kept over that restart would start runs that bg alone does not.
+    drop_restart_stage = StageSpeech;
+    drop_hold_tail = 1'b0;
+    drop_hold_speech = 1'b1;
+    for (int i = 0; i < DropChannels; i++) drop_restart[i] = 1'b1;
+    drop_until_held("fits of speech");
+    for (int i = 0; i < DropChannels; i++) begin
+      if (!model[drop_channel[i]].fit || model[drop_channel[i]].fit_level == 0)
+        fail($sformatf("channel %0d: no fit of the speech in effect", drop_channel[i]));
+    end
+
+    // Restart with every refit skipped, so that no fit is in effect and only bg starts a run
+    next_back = 32'hFFFF_0008;
+    drop_hold_speech = 1'b0;
+    drop_hold_seed = 1'b1;
+    for (int i = 0; i < DropChannels; i++) drop_restart[i] = 1'b1;
+    drop_until_held("drop runs with no fit");
+
+    // Return to the reset settings without a restart and run every kind of break
+    next_back = 32'h0040_0008;
+    drop_plain = 1'b0;
+    drop_hold_seed = 1'b0;
+    drop_release();
+    drop_part("drop runs", DropFrames);
   endtask
 
   // Drop seeds of the drop channels since the phase began
@@ -1407,20 +1647,22 @@ module mh_nlp_tb #(
 
     // A background on channel 0 and then silence, so that a block with R[0] = 0 is refit from the
     // average. At this level a full-scale sample late in the background keeps ps above 8*bg for
-    // under 100 samples, which leaves the silence room for a whole qualifying block.
+    // under 100 samples, which leaves the silence room for a whole qualifying block. The
+    // background lasts past the 1,023 settling samples after the restart, because a block that
+    // holds one starts the average again.
     toggle_permille = 0;
     enabled[0] = 1'b1;
     disabled[0] = 1'b0;
     back_kind[0] = BackColoured;
     back_level[0] = 1000.0;
     talk[0] = TalkQuiet;
-    talk_left[0] = 480;
+    talk_left[0] = 1500;
 
     // Restart channel 0 at an extra strobe, so that bg is seeded from the new background. An old
     // bg far below it, with seen saturated, would only creep up by 1/4096 per sample and no
     // sample of either phase would qualify.
     strobe(32'h1, next_enable, next_gate, next_ramp, next_back, next_cng, 0);
-    phase_traffic("background before silence", 180, 8, 0);
+    phase_traffic("background before silence", 1200, 8, 0);
     back_kind[0] = BackSilent;
     phase_traffic("silence", 260, 8, 0);
 
@@ -1439,7 +1681,7 @@ module mh_nlp_tb #(
     qualify_edges = 1'b0;
 
     // Speech, far-end talk and drops of ps on a few channels, with each kind of break in a run
-    phase_drops(DropFrames);
+    phase_drops();
 
     // Drain
     strobe(32'h0, next_enable, next_gate, next_ramp, next_back, next_cng, 0);
@@ -1482,8 +1724,13 @@ module mh_nlp_tb #(
     $display("drop runs: %0d seeds started by a drop, %0d runs with a missing sample (%0d of them seeded), %0d with far-end activity (%0d seeded), %0d restarted",
              drop_seeds_now(), drop_broken[BreakMissing], drop_seeds_through[BreakMissing],
              drop_broken[BreakFar], drop_seeds_through[BreakFar], drop_broken[BreakRestart]);
-    $display("drop runs: blocks closed on the 255th drop sample %0d, on the first seed sample after it %0d, %0d records held for them",
+    $display("drop runs: blocks closed on the 511th drop sample %0d, on the first seed sample after it %0d, %0d records held for them",
              drop_broken[BreakAim], drop_broken[BreakAimSeed], drop_aim_holds);
+    $display("drop samples below bg alone %0d, below Bf << 11 alone %0d, below both %0d",
+             drop_samples_of[SourceBg], drop_samples_of[SourceFit], drop_samples_of[SourceBoth]);
+    $display("drop %s", drop_kinds());
+    $display("drop samples below bg alone with Bf nonzero %0d, seeded runs below bg alone with Bf nonzero %0d",
+             drop_samples_bg_fitted, drop_seeds_bg_fitted);
     for (int i = 0; i < DropChannels; i++) begin
       $display("drop channel %0d: %0d runs, %0d seeds started by a drop, %0d blocks with a seed sample",
                drop_channel[i], drop_runs[i], model[drop_channel[i]].drop_seeds,
@@ -1495,9 +1742,13 @@ module mh_nlp_tb #(
     if (drop_seeds_through[BreakFar] == 0)
       fail("no drop run went on to a seed through far-end activity");
     if (drop_broken[BreakRestart] == 0) fail("no channel was restarted in a drop run");
-    if (drop_broken[BreakAim] == 0) fail("no block closed on the 255th drop sample");
+    if (drop_broken[BreakAim] == 0) fail("no block closed on the 511th drop sample");
     if (drop_broken[BreakAimSeed] == 0)
       fail("no block closed on the first seed sample after a drop run");
+    if (drop_seeds_of[SourceBg] == 0) fail("no run below bg alone started a seed");
+    if (drop_seeds_of[SourceFit] == 0) fail("no run below the level of the fit alone started a seed");
+    if (drop_seeds_bg_fitted == 0)
+      fail("no run below bg alone started a seed while a fit with Bf nonzero was in effect");
     $display("port timing checked on %0d records, %0d sixth-order refits and %0d fit stores, %0d of them against a restart",
              timing_checked, exact_refits, stores_checked, restarts_in_store);
     $display("results in the cycle of rec_taken: far %0d, detector %0d, tone %0d",
@@ -1558,7 +1809,7 @@ module mh_nlp_tb #(
   longint noise_count[NUM_CHANNELS];
   longint noise_saturated[NUM_CHANNELS];
   real fit_power[NUM_CHANNELS];
-  real fit_level[NUM_CHANNELS];
+  real played_level[NUM_CHANNELS];
   longint fit_installs[NUM_CHANNELS];
 
   function automatic real level_of_case(int index);
@@ -1618,7 +1869,7 @@ module mh_nlp_tb #(
     // Note the level of every installed fit before the record can close another block
     if (model[channel].installs != fit_installs[channel]) begin
       fit_installs[channel] = model[channel].installs;
-      fit_level[channel] = real'(model[channel].pending_fit.level) / 4096.0;
+      played_level[channel] = real'(model[channel].pending_fit.level) / 4096.0;
     end
 
     plan.channel = channel;
@@ -1642,7 +1893,7 @@ module mh_nlp_tb #(
     if (!cng_measuring || out.w != 0 || !out.fit) return;
     noise_power[channel] += real'(data) * real'(data);
     noise_count[channel]++;
-    fit_power[channel] += fit_level[channel];
+    fit_power[channel] += played_level[channel];
     if (data == 16'sh7fff || data == 16'sh8000) noise_saturated[channel]++;
   endfunction
 
@@ -1689,7 +1940,7 @@ module mh_nlp_tb #(
       noise_count[c] = 0;
       noise_saturated[c] = 0;
       fit_power[c] = 0.0;
-      fit_level[c] = 0.0;
+      played_level[c] = 0.0;
       fit_installs[c] = 0;
       next_enable[c] = 1'b1;
     end

@@ -170,9 +170,11 @@ known issues below. Both lists are empty at present.
 | The same at a -25 dBm0 far end, ERL 6, 12, 15 and 20 dB | at least 30 dB after 1 s of white-noise far end | 34.3 to 40.1 dB (lowest window after 1 s, four channels), conventional ratio 29.3 to 39.9 dB | `make test` (`erle_low`, seed 3) |
 | Fixed point against floating-point IPNLMS | within 1 dB of a floating-point IPNLMS at every 10 ms | 0.16 dB largest difference over the 469 windows of 480 that carry echo at -11.9 dBm0, and 0.40 dB over 509 of 520 at -25 dBm0. The first 1 to 4 windows of each channel end before its echo arrives and are not compared. Windows whose floating-point residual is below two squared sample units, which the specification leaves out, are compared as well | `make test` (`erle`, `erle_low`, `ipnlms_float`, `ipnlms_float_low`) |
 | Comfort-noise level against the near-end background, ERL 6 dB, far-end spurts | within 2 dB of the measured near-end background | -0.13 to +0.74 dB (two narrowband and two wideband channels) | `make test` (`cng_level`) |
-| Comfort-noise level over quiet and low-pass backgrounds, -80 to -40 dBm0, white or through a one-pole filter at 0.9 or 0.99, far-end spurts | within 2 dB of the measured near-end background | -1.26 to +1.37 dB over the 24 cases (12 narrowband and 12 wideband channels) | `make test` (`cng_level_low`) |
+| Comfort-noise level over quiet and low-pass backgrounds, -80 to -40 dBm0, white or through a one-pole filter at 0.9 or 0.99, far-end spurts | within 2 dB of the measured near-end background | -1.27 to +1.38 dB over the 24 cases (12 narrowband and 12 wideband channels) | `make test` (`cng_level_low`) |
 | Comfort-noise level for a -45 dBm0 background that appears after 1 s of digital silence, from 0.5 s after it | within 2 dB of the measured near-end background | +0.02 dB narrowband, +0.03 dB wideband | `make test` (`cng_after_silence`) |
-| Comfort-noise level in the first far-end spurt 0.2 s after 0.4 s of near-end speech at -20 dBm0 that a seed took for the background, -45 dBm0 background | within 2 dB of the measured near-end background | +0.05 dB narrowband and +0.21 dB wideband at 2 channels of 8 taps, the same on the reference model alone at 512 and 1,024 taps. Later spurts -0.21 to -0.24 dB | `make test` (`cng_after_speech`, `selftest`) |
+| Comfort-noise level in the first far-end spurt 0.2 s after 0.4 s of near-end speech at -20 dBm0 that a seed took for the background, -45 dBm0 background, SMOOTH 8 | within 2 dB of the measured near-end background | +0.32 dB narrowband and +0.20 dB wideband at 2 channels of 8 taps, the same on the reference model alone at 512 and 1,024 taps. Later spurts -0.21 to -0.24 dB | `make test` (`cng_after_speech`, `selftest`) |
+| The same with speech at -10 dBm0 and SMOOTH 6, and with speech at -25 dBm0 and SMOOTH 7 | within 2 dB of the measured near-end background | +0.32 and +0.19 dB, and +0.32 and +0.20 dB (narrowband and wideband) at 2 channels of 8 taps, the same on the reference model alone at 512 and 1,024 taps | `make test` (`cng_loud_speech`, `cng_soft_speech`, `selftest`) |
+| The same with speech at -10 dBm0 over a -70 dBm0 background, SMOOTH 12 | within 2 dB of the measured near-end background | +0.31 dB narrowband and +0.21 dB wideband on the reference model alone at 512 and 1,024 taps | `make test` (`selftest`) |
 | Comfort-noise shape, normalized lags 1 and 2 against the background | none (the test allows 0.1) | 0.079 largest difference | `make test` (`cng_level`) |
 | Refit end after the closing record | no more than 1,000 cycles (specification) | at most 249 cycles in the processor bench with the reciprocal timing of the block, within the 254 cycles that the specification derives. Under random reciprocal stalls the bench saw up to 259 | `make test` (`nlp`) |
 | Sixth-order refit from its start | 238 cycles plus one for each cycle that a request waits (specification) | exactly that on all 775 sixth-order fits of two seeds | `make test` (`refit`) |
@@ -197,8 +199,8 @@ known issues below. Both lists are empty at present.
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
 | RTL line and branch coverage | 90% | 99.3% lines (796 of 802), 98.6% branches (941 of 954), over every test except `slot_2000` and the thirteen runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
 | Cover points of the test plan | every point hit | 82 of 82 hit over every test except `slot_2000` | `make coverage` |
-| Cells and RAM macros, full size | none | 263,830 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
-| Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +466.7 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata`, through the unbuffered `rst_n` net, and +994.5 ps from a register or macro (a multiply product in mh_tone), 0 of 37,213 endpoints failing | `make synth` |
+| Cells and RAM macros, full size | none | 264,014 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
+| Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +469.7 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata`, through the unbuffered `rst_n` net, and +935.2 ps from a register or macro (a multiply product in mh_tone), 0 of 37,291 endpoints failing | `make synth` |
 | Netlist at 2 channels of 8 taps, `basic` against the reference model | passes one top-level test | passes on the current RTL, on 155,314 cells with 12 fakeram_256x64 (the count of the synthesis statistics, submodules included), 30 beats compared, 0 slot variation | `make gate` |
 | Netlist reset from unknown state in Icarus | leaves reset with every control output known | after one reset cycle, all seven control outputs known in the first cycle after reset and in the 207 cycles checked after it, and an APB read in that first cycle completes | `make gate` |
 
@@ -226,14 +228,14 @@ Synthesis by unit, at the slow corner before placement (`make synth`):
 
 | Unit | Cells | Macros | Worst slack | Worst slack from a register or macro |
 | --- | --- | --- | --- | --- |
-| mh_frame | 50,622 | 0 | +1,034 ps | +1,729 ps |
-| mh_mem | 6,121 | 32 | +1,129 ps | +1,839 ps |
+| mh_frame | 50,622 | 0 | +1,034 ps | +1,733 ps |
+| mh_mem | 6,161 | 32 | +1,131 ps | +1,839 ps |
 | mh_filt | 29,897 | 0 | +1,131 ps | +1,131 ps |
-| mh_norm | 38,292 | 0 | +1,062 ps | +1,255 ps |
-| mh_dtd | 14,804 | 1 | +1,026 ps | +1,513 ps |
-| mh_tone | 26,982 | 1 | +995 ps | +995 ps |
-| mh_nlp | 36,594 | 3 | +806 ps | +1,264 ps |
-| mh_regs | 60,518 | 0 | +948 ps | +1,445 ps |
+| mh_norm | 38,292 | 0 | +1,065 ps | +1,255 ps |
+| mh_dtd | 14,804 | 1 | +1,035 ps | +1,513 ps |
+| mh_tone | 26,936 | 1 | +935 ps | +935 ps |
+| mh_nlp | 36,784 | 3 | +804 ps | +1,181 ps |
+| mh_regs | 60,518 | 0 | +951 ps | +1,449 ps |
 
 Layout by unit on ASAP7 at 2.604 ns, corners WC and BC (`make pnr`), with the
 one `syn/config.mk` and `syn/constraint.sdc`. The whole block at 2 channels of
@@ -277,25 +279,43 @@ detailed router took up to 13 GB.
 The items below are open in release 1.0. None of them is a failing test, a
 corruption of data or a hang.
 
-- `cng_level_low` passes with seed 1, the seed of the test list, with 0.63 dB
-  to spare. Seed 3, which is not in the list, misses the target by 0.09 dB in
-  the narrowband case at -70 dBm0 with a pole at 0.99. Over such a background
+- `cng_level_low` passes with seeds 1 to 3 (seed 1 is the seed of the test
+  list), but with as little as 0.13 dB to spare (seed 3, +1.87 dB in the
+  narrowband case at -70 dBm0 with a pole at 0.99). Over such a background
   0.8 s holds few independent stretches, and the differences of the cases
   with a pole at 0.99 scatter by about 1 dB (standard deviation) over seeds 1
   to 3. `cng_check` holds the power of every well-conditioned fit to 0.5 dB of
   `B/4096`, so the scatter comes from `B` and from the measured powers, not
-  from the filter arithmetic. No change that gives a margin on every seed has
-  been found yet.
-- Comfort noise after near-end speech that a seed took for the background
-  (speech from a channel's restart, or right after digital silence) misses
-  the 2 dB target for up to about 240 ms after the speech when SMOOTH is
-  below 7 or the speech is less than about 16 dB above the background. No new
-  seed starts then, so `bg` returns by itself and `B` follows it with its time
-  constant of 4 blocks, and a far-end spurt that begins sooner plays comfort
-  noise above the background. At the reset SMOOTH, after speech 25 dB above
-  the background, the level is within 2 dB in under 100 ms
-  (`cng_after_speech`). The figures come from runs of the reference model
-  alone, not from a test of the list.
+  from the filter arithmetic. In a model of the specification `B/4096` is
+  more than 2 dB from the long-term power of such a background 26% of the
+  time at SMOOTH 8 (5.4% when averaged over 0.2 s). No change that gives a
+  margin on every seed has been found yet.
+- Near-end speech less than about 10 dB above the background is not told
+  from the background. When a seed takes such speech (from a channel's
+  restart, or right after digital silence), the level returns only with the
+  shift SMOOTH once the speech stops. With SMOOTH 16 or more that takes
+  seconds, and a far-end spurt 0.2 s after speech 6 to 9 dB above the
+  background plays comfort noise 6 to 9 dB above it, where the same speech
+  over a background that was there before it gives within 2 dB. A run
+  threshold below 9 dB would catch it, but at 6 dB it started 35 seeds in
+  60 s of low-pass backgrounds. These figures come from a model of the
+  specification's background path, not from a test of the list.
+- In conversation, near-end turns with ordinary pauses can raise the level by
+  less than the 9 dB that the drop run needs, so the comfort noise of the
+  next far-end turn is too loud (design review B8). In a model of the
+  specification 5.3% of the far-end turns missed the 2 dB target at SMOOTH 8
+  narrowband (up to +4.9 dB) and about half at SMOOTH 12 (up to +16 dB). No
+  test of the list covers it.
+- At SMOOTH 12 or more, near-end speech that ends late in the settling
+  samples after a seed start, or a burst in them, leaves `bg` where they end,
+  and it returns from there with the shift SMOOTH (design review B9). In a
+  model of the specification, a restart in speech 30 dB above the background
+  that ended 538 to 698 far-quiet samples after the seed start left the
+  comfort noise +8.6 dB above the background 1 s later at SMOOTH 16
+  narrowband, and a burst 6 dB above the background left +6.4 dB. A shift
+  that grows with the count of samples after the settling samples kept every
+  such case within 1.9 dB in that model, but it is not in the RTL. No test of
+  the list covers it.
 - `make test` misses the ten-minute aim, because `slot_2000` alone takes
   about 430 s of CPU on one thread after the builds. A profile of it puts 1.6% in
   Verilator's assertion-control query, which Verilator makes once per group of
