@@ -201,7 +201,7 @@ known issues below. Both lists are empty at present.
 | Cover points of the test plan | every point hit | 82 of 82 hit over every test except `slot_2000` | `make coverage` |
 | Cells and RAM macros, full size | none | 264,014 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
 | Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +469.7 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata`, through the unbuffered `rst_n` net, and +935.2 ps from a register or macro (a multiply product in mh_tone), 0 of 37,291 endpoints failing | `make synth` |
-| Netlist at 2 channels of 8 taps, `basic` against the reference model | passes one top-level test | passes on the current RTL, on 155,314 cells with 12 fakeram_256x64 (the count of the synthesis statistics, submodules included), 30 beats compared, 0 slot variation | `make gate` |
+| Netlist at 2 channels of 8 taps, `basic` against the reference model | passes one top-level test | passes on the current RTL, on 155,777 cells with 12 fakeram_256x64 (the count of the synthesis statistics, submodules included), 30 beats compared, 0 slot variation | `make gate` |
 | Netlist reset from unknown state in Icarus | leaves reset with every control output known | after one reset cycle, all seven control outputs known in the first cycle after reset and in the 207 cycles checked after it, and an APB read in that first cycle completes | `make gate` |
 
 The ERLE figure is echo power over residual echo power, with the near-end noise
