@@ -1345,18 +1345,19 @@ the shift SMOOTH, but ``B``, and with it the ``Bf`` of the next fits, moves
 only a quarter of the way to ``bg`` per block. After speech about 20 dB or more
 above a white background (14 dB or more at SMOOTH 8 or above) ``ps`` therefore
 stays more than 9 dB below ``Bf`` or a slow ``bg`` for the whole run, and the
-run starts the seed again. Over a strongly low-pass background that takes
-about 30 dB at SMOOTH below 8 and 20 dB at SMOOTH 8. After softer speech ``B``
-returns to the background by itself. The run is 511 samples long (64 ms narrowband, 32 ms wideband), so
-that the dips of ``ps`` over a low-pass background do not start it. After very
-loud speech ``ps`` is still falling when the seed ends, and the settling
-samples carry ``bg`` and ``B`` down with it. ``ps`` falls by 80 dB in about 18
-of its time constants, which the run, the seed and the settling samples cover.
-A background that rises by more than 9 dB is not seeded again either. It is
-followed by the slow rise of ``bg``. When it falls back, ``bg`` follows with the
-shift SMOOTH, and the run starts the seed again only if ``ps`` stays more than
-9 dB below ``bg`` for the whole run. At SMOOTH 16, after a rise of 20 dB for
-1 s, the level stays about 8 dB high for seconds.
+run starts the seed again. Over a strongly low-pass background that takes about
+30 dB at SMOOTH below 8 and 20 dB at SMOOTH 8. After softer speech ``B``
+returns to the background by itself. The run is 511 samples long (64 ms
+narrowband, 32 ms wideband), so that the dips of ``ps`` over a low-pass
+background do not start it. After very loud speech ``ps`` is still falling when
+the seed ends, and the settling samples carry ``bg`` and ``B`` down with it.
+``ps`` falls by 80 dB in about 18 of its time constants, which the run, the
+seed and the settling samples cover. A background that rises by more than 9 dB
+is not seeded again either. It is followed by the slow rise of ``bg``. When it
+falls back, ``bg`` follows with the shift SMOOTH, and the run starts the seed
+again only if ``ps`` stays more than 9 dB below ``bg`` for the whole run. At
+SMOOTH 16, after a rise of 20 dB for 1 s, the level stays about 8 dB high for
+seconds.
 
 Near-end speech less than about 10 dB above the background is not told from
 the background, in the seed samples or after them, because it does not raise
