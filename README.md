@@ -150,7 +150,7 @@ needs Icarus Verilog.
 is simulated once) with `make formal` and `make mutants` alongside, then
 `make coverage` on the runs that the tests left. `slot_2000` is listed in
 `COV_PLAIN` and runs on its plain binary there, because instrumentation about
-doubles its 432 to 722 s of CPU, so it adds no coverage data. The thirteen long runs of
+doubles its 442 s of CPU, so it adds no coverage data. The thirteen long runs of
 `COV_USER` run on binaries with cover points alone, because the other runs
 reach every line and branch that they reach (the test plan gives the
 comparison). The line-coverage binaries are compiled at -O1 and linked with
@@ -193,11 +193,11 @@ known issues below. Both lists are empty at present.
 | Tones 150 Hz off, 7 dB under the threshold or 25 ms long, and reversals every 300 or 600 ms | none | no ANSWER for the first three and no REVERSAL for the last two | `make test` (`tone_reject`) |
 | Tone frequency offset | REVERSAL below 25 Hz off between consecutive blocks and below 12.5 Hz across a bridged block (specification) | REVERSAL 9.9 ms after a reversal at 2120 Hz (block edge) and 14.9 ms after one at 2110 Hz (bridged), ANSWER at 2080 Hz, each as the model decides | `make test` (`tone_detect`) |
 | dB conversion of the ERL and ERLE statistics | within 0.08 dB of 10 log10(U/V) inside the Q8.8 range (specification) | 0.0711 dB worst over 679,708 input pairs that bound the error of every 46-bit pair, in the model that the block matches bit for bit | `make test` (`selftest`) |
-| `make test` on 8 cores | 10 minutes | Not met. Not measured alone on this tree, but `slot_2000` alone takes 432 to 722 s of CPU on one thread (the lower figure beside one layout run, the higher in the CI run below), and the builds come before it | `make test` |
-| Whole CI run | half an hour | Not met. 78.7 minutes and 151 CPU-minutes (8,818 s user, 238 s system) on cores 0 and 1, with an empty HOME, 77 tests and the three float and comfort-noise checks passed, while two detailed routers ran on the other six cores and held 22 of the 24 GB (not an idle machine). `slot_2000` took 722 s of CPU in it, against 432 s beside one layout run before. The tree with 65 tests took 45.6 minutes and 90.7 CPU-minutes on cores 0 and 1 of an otherwise idle machine. The current list has not been timed on an idle machine | `time taskset -c 0,1 bash .ci/run` |
+| `make test` on 8 cores | 10 minutes | Not met. Not measured alone on this tree, but `slot_2000` alone takes 442 s of CPU on one thread (in the CI run below), and the builds come before it | `make test` |
+| Whole CI run | half an hour | Not met. 52.8 minutes and 105.2 CPU-minutes (6,049 s user, 263 s system) on cores 0 and 1 of an otherwise idle machine, with an empty HOME: 79 tests and the three float and comfort-noise checks passed, with coverage, formal and mutants. `slot_2000` took 442 s of CPU in it | `time taskset -c 0,1 bash .ci/run` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 reported gone (its line was rewritten), of 31 rows | `make mutants` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
-| RTL line and branch coverage | 90% | 99.3% lines (796 of 802), 98.6% branches (941 of 954), over every test except `slot_2000` and the thirteen runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
+| RTL line and branch coverage | 90% | 99.3% lines (796 of 802), 98.6% branches (947 of 960), over every test except `slot_2000` and the thirteen runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
 | Cover points of the test plan | every point hit | 82 of 82 hit over every test except `slot_2000` | `make coverage` |
 | Cells and RAM macros, full size | none | 264,014 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
 | Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +469.7 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata`, through the unbuffered `rst_n` net, and +935.2 ps from a register or macro (a multiply product in mh_tone), 0 of 37,291 endpoints failing | `make synth` |
@@ -324,18 +324,10 @@ corruption of data or a hang.
   the RTL, where the per-cycle loops over every channel in mh_regs, mh_norm,
   mh_dtd and mh_mem are the largest share.
   Two Verilator threads cost about four times the CPU, so they are not used.
-- The whole CI run misses its half-hour aim on two cores. Its one timing on
-  the current test list took 78.7 minutes and 151 CPU-minutes beside two
-  detailed routers. That run was not on an idle machine, and `slot_2000`
-  took 722 s of CPU in it against 432 s beside one layout run, so the
-  machine's load raised the figure. The
-  tree with 65 tests took 45.6 minutes and 90.7 CPU-minutes on an idle
-  machine. The current list has not been timed on an idle machine.
-
-## Limitations
-
-These weaknesses were found and are not fixed.
-
+- The whole CI run misses its half-hour aim on two cores. It took 52.8
+  minutes and 105.2 CPU-minutes on cores 0 and 1 of an otherwise idle
+  machine, of which `slot_2000` alone took 442 s of CPU and the mutant builds
+  about 950 s.
 - `dtd_fresh_delay` passes by only 0.4 and 0.6 dB at noise 30 dB below the far
   end, and by 0.2 to 0.3 dB on seed 2, which is not in the test list. The fine
   step starts only when the noise-capped tracking ERLE levels off, at about 550
