@@ -459,9 +459,9 @@ and the refit, and with them every case is within -1.23 to +1.33 dB (seed 1).
 Background after silence, x'Gx precision and unit budgets
 ---------------------------------------------------------
 
-These faults were found after the block had been laid out. B1, B2, B5, B6, B7
-and B10 changed the specified arithmetic, B3 the layout constraints and B4 a
-bound checker. B8 and B9 have no fix yet.
+These faults were found after the block had been laid out. B1, B2 and B5 to B10
+changed the specified arithmetic, B3 the layout constraints and B4 a bound
+checker.
 
 .. list-table::
    :header-rows: 1
@@ -559,31 +559,46 @@ bound checker. B8 and B9 have no fix yet.
    * - B8
      - Conversation after a restart in near-end speech: near-end turns of 1
        to 3 s (bursts 15 to 35 dB above the background, pauses of 20 to
-       200 ms) alternate with far-end turns. The rise of ``bg`` during the
-       bursts and the tails of the bursts that still qualify raise ``bg`` and
-       ``B`` by less than the 9 dB that the run needs. In a model of the
-       specification 5.3% of the far-end turns got comfort noise more than
-       2 dB off at SMOOTH 8 narrowband (up to +4.9 dB), 4.5% at SMOOTH 6 and
-       about half at SMOOTH 12 (up to +16 dB).
+       200 ms) alternate with far-end turns. The rise of ``bg`` by about
+       1/4096 per far-quiet sample above the bound and the tails of the
+       bursts that still qualified raised ``bg`` and ``B`` by less than the
+       9 dB that the run needed. A far-end turn 0.15 s after 1 s of speech
+       25 dB above a -45 dBm0 background got +3.5 to +3.8 dB narrowband at
+       SMOOTH 8 and +7.8 to +8.5 dB at SMOOTH 12, and in a model of the
+       specification up to half of the far-end turns of a conversation
+       missed 2 dB at SMOOTH 12.
      - Serious
-     - None yet (README known issues). A hold-off of about 256 samples after
-       a far-quiet sample above the bound, before samples qualify again, cut
-       the share at SMOOTH 8 to 0.8% in the model.
-     - None
+     - A far-quiet sample above the bound leaves ``bg`` unchanged and sets
+       ``held``, and no sample qualifies until ``ps`` is back within 3 dB
+       of ``bg``. After the settling samples the bound also applies against
+       the level of the fit in effect, so that a fast ``bg`` cannot climb
+       with the onset of speech. A background that rises by more than 9 dB
+       is taken by the ``stale`` limit: 4 s of far-quiet samples without a
+       qualifying one start the seed.
+     - ``cng_turn_after_speech`` (both scripts at SMOOTH 8 and 12),
+       ``selftest`` (the same at the shipped size and a random conversation
+       at SMOOTH 8 and 12), ``nlp`` and ``nlpwide`` (``held``, the bound
+       against the fit, ``stale``)
    * - B9
-     - The settling samples follow the near end whatever it sends. At SMOOTH
-       12 or more, speech that ends late in them, or a burst in them, leaves
-       ``bg`` where they end, and it returns from there with the shift
-       SMOOTH. After a restart in speech 30 dB above the background that
-       ended 538 to 698 far-quiet samples after the seed start, the level was
-       +8.6 dB 1 s later at SMOOTH 16 narrowband. A burst 6 dB above the
-       background from far-quiet sample 800 left +6.4 dB at 1 s.
+     - The settling samples follow the near end whatever it sends, and a
+       seed takes it directly. At SMOOTH 12 or more, speech in them left
+       ``bg`` where they ended, and it returned from there with the shift
+       SMOOTH. 0.4 s of speech 6 dB above a -45 dBm0 background that a seed
+       or the settling samples took left +5.6 to +7.8 dB in far-end spurts
+       0.2 to 1.2 s after it at SMOOTH 16, and a restart in speech 30 dB
+       above the background that ended 538 to 698 far-quiet samples after
+       the seed start left +8.6 dB 1 s later.
      - Serious
-     - None yet (README known issues). In a model of the specification, a
-       shift after the settling samples that grows with their count
-       (``min(SMOOTH, max(4, msb(seen - 1007))``, with a 20-bit ``seen``)
-       kept every such case within 1.9 dB.
-     - None
+     - The first 16,383 far-quiet samples after a seed start are trial
+       samples, in which a run of 64 ms with ``ps`` more than 3 dB below the
+       level starts the seed again. After the settling samples their shift
+       grows from 8 with the count (``4 + msb(seen - 1007)``), so that a level
+       left by the settling samples does not stay at a large SMOOTH.
+     - ``cng_soft_seed`` (the 0.4 s cases at the seed, after digital
+       silence and in the settling samples, SMOOTH 16), ``selftest`` (the
+       same and the settled case at the shipped size), ``nlp`` and
+       ``nlpwide`` (trial threshold and shift). The restart in speech that
+       ends in the settling samples was run on a model only (within 1.7 dB)
    * - B10
      - With the settling samples, the dips of ``bg`` over a quiet low-pass
        background (a pole at 0.99, -86 to -90 dBm0) fell below the 2^10
@@ -594,3 +609,73 @@ bound checker. B8 and B9 have no fix yet.
        below, so it still starts the seed on every far-quiet sample.
      - ``cng_after_silence`` and ``nlp`` (digital silence), a model run of
        the quiet case (not a test of the list)
+
+Background tracker after speech
+-------------------------------
+
+The fixes of B8 and B9 were reviewed in the same way, against a behavioural
+model of the specification written by a reviewer from its text alone. B11, B12 and
+B15 changed the specification before the RTL was written. The rest of B12 and
+B13 and B14 are listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B11
+     - The first trial run needed ``ps`` only 1 dB below the level, over 511
+       samples in both modes. Over a steady background with a pole at 0.99
+       at SMOOTH 8 the dips of ``ps`` completed such runs every 0.2 to 1 s,
+       and every seed that they started began a new trial (30 starts in 30 s
+       narrowband at -40 dBm0, 63 wideband). The level was more than 2 dB off
+       33% of the time, against 26% with no trial run.
+     - Serious
+     - The trial threshold is 3 dB and the run is 64 ms in both modes (511
+       samples narrowband, 1,023 wideband). In a model of the specification
+       the same background started the seed once in 30 s narrowband and never
+       wideband, and the level was off as often as with no trial run.
+     - ``nlp`` and ``nlpwide`` (trial threshold and run length), a model run
+       (not a test of the list)
+   * - B12
+     - With the ``stale`` limit at 2 s, near-end speech that went on for 2 s
+       without a pause of about 46 ms started the seed, which took the
+       speech. A far-end turn that began within 64 ms of the end of the
+       speech played the speech level for its length (+18 dB after speech
+       20 dB above the background, +48 dB after 50 dB, narrowband).
+     - Serious
+     - The limit is 4 s. Longer speech without such a pause still gives the
+       fault (README known issues).
+     - ``nlp`` and ``nlpwide`` (the limit)
+   * - B13
+     - Near-end speech with a syllable envelope (4 Hz, valleys 15 dB deep)
+       12 to 15 dB above the background, at SMOOTH 8 or below. ``bg``
+       follows ``ps`` with a time constant of 32 ms or less, so it follows
+       the slow onsets within the bound, and ``B`` with them. A far-end turn
+       50 ms after 1 s of such speech got +11.6 dB, and +7.4 dB after
+       100 ms.
+     - Serious
+     - None. A tracker as fast as the onsets cannot tell them from a change
+       of the background. SMOOTH 10 or more keeps them out (README known
+       issues).
+     - None
+   * - B14
+     - ``(ps - bg) >>> shift`` floors, so once ``2^shift`` exceeds
+       ``ps - bg`` a qualifying sample no longer raises ``bg``, and ``bg``
+       settles near the lower values of ``ps``. At -80 dBm0 and SMOOTH 14 the
+       median level was 1.5 dB low over a white background, 3.1 dB with a
+       pole at 0.9 and 8.7 dB with a pole at 0.99.
+     - Minor
+     - None (README known issues). It was there before B8 and B9.
+     - None
+   * - B15
+     - The text said that every test of a record used the fields as the
+       record found them, while the pseudo-code forms ``q`` from ``held`` and
+       ``start`` from ``low`` and ``stale`` after their update.
+     - Minor
+     - The text states the order of the pseudo-code.
+     - ``nlp`` (the bench follows the pseudo-code)

@@ -1156,13 +1156,20 @@ The processor keeps, per channel:
      - 43-bit unsigned
      - Background level, in the units of ``ps``
    * - ``seen``
-     - 10-bit unsigned
+     - 14-bit unsigned
      - Far-quiet samples since the last seed start (below), saturating at
-       1023
+       16383
    * - ``low``
-     - 9-bit unsigned
-     - Far-quiet samples with ``ps`` more than 9 dB below ``bg`` or
-       ``Bf << 11`` since the last far-quiet sample that was not
+     - 10-bit unsigned
+     - Far-quiet samples in the current run with ``ps`` below the run
+       threshold (below)
+   * - ``stale``
+     - 16-bit unsigned
+     - Far-quiet samples since the last qualifying sample
+   * - ``held``
+     - 1 bit
+     - A far-quiet sample has been above the bound since ``ps`` was last
+       within 3 dB of ``bg``
    * - ``seeded``
      - 1 bit
      - The current 10 ms block holds a seed or settling sample
@@ -1220,15 +1227,23 @@ The processor handles each record in this order::
         fq    = quiet >= L
         seed  = seen < 128
         settle = seen < 1023
-        shift = min(SMOOTH, 4) if settle, else SMOOTH
-        drop  = fq and not seed and 8*ps < max(bg, Bf << 11)
-        q     = fq and (seed or ps <= 8*bg)
-        if fq and seed:     bg = ps
-        elif q:             bg = bg + ((ps - bg) >>> shift)
-        elif fq:            bg = bg + (bg >> 12) + 1
+        trial = seen < 16383
+        shift = min(SMOOTH, 4)                    if settle
+                min(SMOOTH, 4 + msb(seen - 1007)) if trial and not settle
+                SMOOTH                            otherwise
+        level = max(bg, Bf << 11)
+        above = ps > 8*bg or (fit and not settle and (ps >> 14) > Bf)
         if fq:
-            low  = low + 1 if drop, else 0
-            seen = 0 if bg < 2^7 or low = 511, else min(seen + 1, 1023)
+            held = 0 if seed, 1 if above, 0 if ps <= 2*bg, else held
+        q     = fq and (seed or not held)
+        drop  = fq and not seed and (2*ps if trial, else 8*ps) < level
+        if fq and seed:  bg = ps
+        elif q:          bg = bg + ((ps - bg) >>> shift)
+        if fq:
+            low   = low + 1 if drop, else 0
+            stale = 0 if q, else stale + 1
+            start = bg < 2^7 or low = run or stale = last
+            seen  = 0 if start, else min(seen + 1, 16383)
             seeded = 1 if settle
         if q:
             R[0] = R[0] + e*e
@@ -1302,86 +1317,104 @@ Background level
 fractional bits. These bits keep the floor of the leak and of the step toward
 ``ps`` from biasing a background of a few units of power. A sample is
 far-quiet when the far end has been inactive for at least L consecutive
-samples, so no echo is left in e(n). The first 128 far-quiet samples after the
-seed starts are seed samples, in which ``bg`` follows ``ps`` directly. After
-the seed a far-quiet sample qualifies as background when ``ps`` is no more than
-eight times ``bg`` (9 dB above it). Qualifying samples move ``bg`` toward
-``ps`` with the shift SMOOTH, and a far-quiet sample above that bound, which is
-near-end speech or a rise of the background, raises ``bg`` by about 1/4096 per
-sample. The first 1,023 far-quiet samples after the seed starts, seed samples
-included, are settling samples. In them the shift is at most 4, so that ``bg``
-reaches a ``ps`` that was still falling when the seed ended, and every block
-that holds one starts ``B`` and ``S`` again at its refit (below). The
-background never moves while the far end is active or has been within the
-last L samples.
+samples, so no echo is left in e(n). The background never moves while the far
+end is active or has been within the last L samples, and a missing sample
+holds it. The tests of a record use ``ps`` after its update and ``bg``,
+``seen`` and the fit as the record found them. ``held`` is updated before
+``q`` is formed, and ``low`` and ``stale`` before ``start``, which also uses
+``bg`` after its update.
+
+A far-quiet sample is above the bound when ``ps`` is more than eight times
+``bg`` (9 dB above it) or, after the settling samples (below) and while a fit
+is in effect, more than eight times the level of that fit (``ps >> 14`` above
+``Bf``). Such a sample is near-end speech or a rise of the background. It sets
+``held``, and every far-quiet sample from then on is held until ``ps`` comes
+back within 3 dB of ``bg``. A far-quiet sample qualifies as background unless
+it is held, and qualifying samples move ``bg`` toward ``ps`` with the shift of
+the record. Samples that do not qualify leave ``bg`` where it is, so near-end
+speech above the bound does not raise the level. The 3 dB keeps out the tail
+of each burst, in which ``ps`` falls through the bound with its time constant
+of 64 samples. The bound against the fit keeps ``bg`` from climbing with the
+onset of speech when SMOOTH is small and ``bg`` would follow ``ps`` nearly as
+fast as ``ps`` rises.
 
 The bound is wide because ``ps`` averages only 64 samples. Over a strongly
 low-pass background (a pole at 0.99) it often exceeds twice its mean, and a
 bound at 3 dB would reject about 30% of such samples and hold ``bg`` 2 to
 3.6 dB low.
 
-A restart starts the seed, and so does a far-quiet sample that leaves ``bg``
-below 2^7 or that ends a run of 511 far-quiet samples with ``ps`` more than
-9 dB below the larger of ``bg`` and the level of the fit in effect
-(``Bf << 11``, which is 0 while no fit is in effect). Only a far-quiet sample
-that is not that far below breaks the run. Far-end activity and missing
-samples hold it, as they hold ``bg``.
+A restart starts the seed. The first 128 far-quiet samples after the seed
+starts are seed samples, in which ``bg`` follows ``ps`` directly. The first
+1,023, seed samples included, are settling samples, in which the shift is at
+most 4, so that ``bg`` reaches a ``ps`` that was still falling when the seed
+started. Every block that holds a settling sample starts ``B`` and ``S`` again
+at its refit (Refit). The first 16,383 (2 s narrowband, 1 s wideband) are
+trial samples. After the settling samples their shift is at most
+``4 + msb(seen - 1007)``, which is 8 at first and grows by one each time the
+count of samples after the settling samples doubles, to 17. With SMOOTH above
+8, the level that the settling samples left, which they took from ``ps`` over
+a few dozen samples, therefore moves toward the mean of the background faster
+than the shift SMOOTH would move it.
 
-The test against 2^7 uses ``bg`` after its update in the same record. Such a
-level is a mean power of e below 1/32 of a squared unit, which in practice only
-digital silence gives (an idle or muted codec), where ``ps`` settles at 63 or
-below. A higher floor would let the dips of a quiet low-pass background, which
-the settling samples follow, start the seed. During digital silence the
-seed starts again on every far-quiet sample, so a background that appears after
-it is followed directly for its first 128 far-quiet samples (16 ms narrowband,
-8 ms wideband), as after a restart.
+The seed starts again on a far-quiet sample that:
 
-The run catches a level that is far too high. A seed takes whatever the near
-end sends for the background, so near-end speech in the seed samples stays
-within 9 dB of the ``bg`` that it has set. It keeps qualifying, and the blocks
-that close during it fold the speech level into ``B``. Once the speech stops,
-``ps`` falls with its time constant of 64 samples and ``bg`` follows it with
-the shift SMOOTH, but ``B``, and with it the ``Bf`` of the next fits, moves
-only a quarter of the way to ``bg`` per block. After speech about 20 dB or more
-above a white background (14 dB or more at SMOOTH 8 or above) ``ps`` therefore
-stays more than 9 dB below ``Bf`` or a slow ``bg`` for the whole run, and the
-run starts the seed again. Over a strongly low-pass background that takes about
-30 dB at SMOOTH below 8 and 20 dB at SMOOTH 8. After softer speech ``B``
-returns to the background by itself. The run is 511 samples long (64 ms
-narrowband, 32 ms wideband), so that the dips of ``ps`` over a low-pass
-background do not start it. After very loud speech ``ps`` is still falling when
-the seed ends, and the settling samples carry ``bg`` and ``B`` down with it.
-``ps`` falls by 80 dB in about 18 of its time constants, which the run, the
-seed and the settling samples cover. A background that rises by more than 9 dB
-is not seeded again either. It is followed by the slow rise of ``bg``. When it
-falls back, ``bg`` follows with the shift SMOOTH, and the run starts the seed
-again only if ``ps`` stays more than 9 dB below ``bg`` for the whole run. At
-SMOOTH 16, after a rise of 20 dB for 1 s, the level stays about 8 dB high for
-seconds.
+* leaves ``bg`` below 2^7,
+* ends a run of ``run`` far-quiet samples with ``ps`` below the run
+  threshold, where ``run`` is 511 for a narrowband channel and 1,023 for a
+  wideband one (64 ms), or
+* brings ``stale`` to ``last``, which is 32,767 for a narrowband channel and
+  65,535 for a wideband one, so that 4 s of far-quiet samples have passed
+  without a qualifying one.
 
-Near-end speech less than about 10 dB above the background is not told from
-the background, in the seed samples or after them, because it does not raise
-the level by the 9 dB that the run needs. Once it stops, ``bg`` and ``B``
-return to the background with the shift SMOOTH and the time constant of 4
-blocks. ``bg`` falls by its first 4 dB in about 1.2 * 2^SMOOTH far-quiet
-samples and comes within 2 dB after about 2.5 * 2^SMOOTH (about 5 s narrowband
-at SMOOTH 14). After the settling samples, with SMOOTH 42 or more a qualifying
-sample never raises ``bg``. The settling samples follow whatever the near end
-sends, so speech that ends late in them, or a burst in them, leaves ``bg``
-where they end, and it returns from there with the shift SMOOTH in the same
-way.
+The run threshold is taken from the larger of ``bg`` and the level of the fit
+in effect (``Bf << 11``, which is 0 while no fit is in effect). A trial sample
+is below it when ``ps`` is more than 3 dB below that level, and a later sample
+when ``ps`` is more than 9 dB below it. Only a far-quiet sample that is not
+below the threshold breaks the run. Far-end activity and missing samples hold
+the run and ``stale``, as they hold ``bg``.
+
+A seed takes whatever the near end sends for the background, and the settling
+samples follow it, so near-end speech at the seed becomes the level. The trial
+run corrects that once the speech stops, 64 ms after ``ps`` has fallen 3 dB
+below the level, by starting the seed again on the background itself. After
+the trial samples the run needs 9 dB, so that the dips of ``ps`` over a
+low-pass background, which can last for the whole run, do not start the seed.
+There it catches a background that falls by more than 9 dB. A background that
+rises by more than 9 dB never qualifies, and the ``stale`` limit takes it
+after 4 s. Near-end speech with pauses in which ``ps`` falls within 3 dB of
+``bg`` (46 ms narrowband and 23 ms wideband after a burst 25 dB above the
+background) does not reach the limit.
+
+A change of the background by less than 9 dB is followed with the shift of
+the record, that is with a time constant of 2^SMOOTH far-quiet samples after
+the trial samples. After a fall of 6 to 9 dB the level comes within 2 dB after
+1.6 to 2.5 times 2^SMOOTH far-quiet samples, and after such a rise after 0.7
+to 0.9 times 2^SMOOTH (about 13 to 20 s and 6 to 7 s narrowband at SMOOTH 16).
+For the same reason near-end speech less than 9 dB above the background
+qualifies and is taken as background with the shift SMOOTH, and so is speech
+whose level rises more slowly than ``bg`` follows it, which at SMOOTH below
+about 10 includes the onset of some syllables. Speech that goes on for 4 s
+without a pause in which ``ps`` falls within 3 dB of ``bg`` reaches the
+``stale`` limit, and the seed takes it. The trial run takes the background
+again 64 ms after the speech stops, but a far-end turn that begins before
+then keeps the speech level for its length.
+
+The test against 2^7 catches digital silence. Such a level is a mean power of e
+below 1/32 of a squared unit, which in practice only an idle or muted codec
+gives, where ``ps`` settles at 63 or below. A higher floor would let the dips
+of a quiet low-pass background, which the settling samples follow, start the
+seed. During digital silence the seed starts again on every far-quiet sample,
+so a background that appears after it is followed directly for its first 128
+far-quiet samples (16 ms narrowband, 8 ms wideband), as after a restart.
 
 A block that holds a seed or settling sample clears ``shaped`` at its refit, so
 the first block with enough qualifying samples from then on starts ``B`` and
 ``S`` from the level and shape of the new background (Refit). The comfort
 noise therefore takes the level of a white background that appears after
 digital silence from the first block that closes after its seed, which is
-within 30 ms narrowband and 20 ms wideband. After near-end speech that a seed
-took for a white background, its level is within 2 dB of the background from
-about 90 ms of far-quiet samples (45 ms wideband) after the end of speech 20
-to 45 dB above it, about 2 ms (1 ms wideband) later for every further dB, and
-from about 180 ms (130 ms wideband) after speech 12 dB above it. Far-end
-activity in between delays this by its length plus 64 ms, because the L
+within 30 ms narrowband and 20 ms wideband. With SMOOTH 42 or more a
+qualifying sample after the trial samples never raises ``bg``. Far-end
+activity delays every step above by its length plus 64 ms, because the L
 samples after it are not far-quiet.
 
 Refit

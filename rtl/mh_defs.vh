@@ -38,8 +38,9 @@
 `define MH_NLP_ACF_W 40
 `define MH_NLP_COUNT_W 8
 `define MH_NLP_POWER_W 43
-`define MH_NLP_SEEN_W 10
-`define MH_NLP_LOW_W 9
+`define MH_NLP_SEEN_W 14
+`define MH_NLP_LOW_W 10
+`define MH_NLP_STALE_W 16
 `define MH_NLP_LEVEL_W 32
 `define MH_NLP_LFSR_W 32
 `define MH_NLP_COEF_W 21

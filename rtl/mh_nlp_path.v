@@ -57,6 +57,7 @@ module mh_nlp_path #(
   localparam integer SeenW = `MH_NLP_SEEN_W;
   localparam integer SmoothW = `MH_NLP_BACKGROUND_SMOOTH_W;
   localparam integer LowW = `MH_NLP_LOW_W;
+  localparam integer StaleW = `MH_NLP_STALE_W;
   localparam integer QuietW = 16;
   localparam integer LfsrW = `MH_NLP_LFSR_W;
   localparam integer CoefW = `MH_NLP_COEF_W;
@@ -78,13 +79,17 @@ module mh_nlp_path #(
   localparam integer SquareW = 2 * SampleW - 1;
   localparam integer PowerShift = 6;
   localparam integer LeakShift = 6;
-  localparam integer RiseShift = 12;
   localparam integer SilenceW = 7;
   localparam integer DiffW = PowerW + 1;
   localparam integer QualifyShift = 3;
   localparam integer LevelShift = 11;
   localparam integer LevelDropShift = LevelShift - QualifyShift;
   localparam integer LevelPadW = PowerW - LevelDropShift - LevelW;
+  localparam integer NearShift = 1;
+  localparam integer NearDropShift = LevelShift - NearShift;
+  localparam integer NearPadW = PowerW - NearDropShift - LevelW;
+  localparam integer BoundShift = 14;
+  localparam integer BoundPadW = LevelW - (PowerW - BoundShift);
   localparam integer ExcShift = 16;
   localparam integer ExcW = 24;
   localparam integer FeedW = 40;
@@ -113,7 +118,13 @@ module mh_nlp_path #(
   localparam [QuietW-1:0] TapsNarrow = TapsWide >> 1;
   localparam [SeenW-1:0] SeenMax = {SeenW{1'b1}};
   localparam [SeenW-1:0] SeedCount = 128;
-  localparam [LowW-1:0] LowMax = {LowW{1'b1}};
+  localparam [SeenW-1:0] SettleCount = 1023;
+  localparam [SeenW-1:0] TrialBase = 1007;
+  localparam [SmoothW-1:0] TrialShiftMin = 4;
+  localparam [StaleW-1:0] StaleNarrow = {1'b0, {(StaleW - 1) {1'b1}}};
+  localparam [StaleW-1:0] StaleWide = {StaleW{1'b1}};
+  localparam [LowW-1:0] RunNarrow = {1'b0, {(LowW - 1) {1'b1}}};
+  localparam [LowW-1:0] RunWide = {LowW{1'b1}};
   localparam [CountW-1:0] CountMax = {CountW{1'b1}};
   localparam [WeightW-1:0] WeightOne = 17'h10000;
   localparam [LfsrW-1:0] LfsrTaps = 32'h8020_0003;
@@ -140,6 +151,8 @@ module mh_nlp_path #(
   localparam integer LevelLsb = GainW;
   localparam integer NoiseLowTaps = 4;
   localparam integer SeenLsb = NoiseHighW * (Order - NoiseLowTaps);
+  localparam integer StaleLsb = SeenLsb + SeenW;
+  localparam integer HeldLsb = StaleLsb + StaleW;
   localparam integer CoefLowTaps = 3;
   localparam [WordIdxW-1:0] WordHead = 0;
   localparam [WordIdxW-1:0] WordAcfLast = 6;
@@ -158,6 +171,7 @@ module mh_nlp_path #(
   localparam [StepW-1:0] CalcPower = 2;
   localparam [StepW-1:0] CalcQualify = 3;
   localparam [StepW-1:0] CalcFeedFirst = 4;
+  localparam [StepW-1:0] CalcHeld = 4;
   localparam [StepW-1:0] CalcBackground = 5;
   localparam [StepW-1:0] CalcSeen = 6;
   localparam [StepW-1:0] CalcFeedLast = 9;
@@ -190,6 +204,8 @@ module mh_nlp_path #(
   reg [CountW-1:0] count_reg;
   reg [SeenW-1:0] seen_reg;
   reg [LowW-1:0] low_reg;
+  reg [StaleW-1:0] stale_reg;
+  reg held_reg;
   reg seeded_reg;
   reg [Order:1] hq_reg;
   reg signed [SampleW-1:0] he_reg[1:Order];
@@ -208,8 +224,12 @@ module mh_nlp_path #(
   reg [PowerW-1:0] ps_leak_reg;
   reg [SquareW-1:0] esq_reg;
   reg fq_reg;
+  reg above_reg;
+  reg near_reg;
   reg q_reg;
   reg drop_reg;
+  reg [SmoothW-1:0] trial_shift_reg;
+  reg [SmoothW-1:0] settled_shift_reg;
   reg [SmoothW-1:0] shift_reg;
   reg signed [DiffW-1:0] diff_reg;
   // The background adds the shifted difference modulo 2^43 (PowerW bits).
@@ -267,9 +287,18 @@ module mh_nlp_path #(
   wire [WeightW:0] v_up = {1'b0, v_start} + {1'b0, fade};
   wire [WeightW:0] w_up = {1'b0, w_reg} + {1'b0, release_step};
 
-  // Seed and settling samples, tested on seen before its update
+  // Seed, settling and trial samples, tested on seen before its update
   wire seed = seen_reg < SeedCount;
-  wire settle = seen_reg != SeenMax;
+  wire settle = seen_reg < SettleCount;
+  wire trial = seen_reg != SeenMax;
+
+  // Operand of the trial shift
+  wire [SeenW-1:0] trial_span = seen_reg - TrialBase;
+
+  // Hold test and seed limits of a far-quiet sample
+  wire held_next = !seed && (above_reg || (held_reg && !near_reg));
+  wire [LowW-1:0] run = rec_wideband ? RunWide : RunNarrow;
+  wire [StaleW-1:0] stale_last = rec_wideband ? StaleWide : StaleNarrow;
 
   // Drop the rounding remainders. Both mixes are convex, so the bits above
   // the sample only repeat its sign.
@@ -294,6 +323,20 @@ module mh_nlp_path #(
   wire [LagW-1:0] coef_lag = step[LagW-1:0] - (OpCoefFirst[LagW-1:0] - 1'b1);
   wire [LagW-1:0] history_lag = step[LagW-1:0] - (OpHistoryFirst[LagW-1:0] - 1'b1);
 
+
+  // Find the highest set bit
+  function [SmoothW-1:0] msb_index;
+    input [SeenW-1:0] value;
+    integer i;
+    begin
+      msb_index = {SmoothW{1'b0}};
+      for (i = 1; i < SeenW; i = i + 1) begin
+        if (value[i]) begin
+          msb_index = i[SmoothW-1:0];
+        end
+      end
+    end
+  endfunction
 
   // Step the noise generator sixteen times
   function [LfsrW-1:0] lfsr_advance;
@@ -341,7 +384,9 @@ module mh_nlp_path #(
           for (k = NoiseLowTaps + 1; k <= Order; k = k + 1) begin
             noise_reg[k][NoiseW-1:NoiseFracW] <= load_data[NoiseHighW*(k-NoiseLowTaps-1)+:NoiseHighW];
           end
-          seen_reg <= load_data[SeenLsb+:SeenW];
+          seen_reg  <= load_data[SeenLsb+:SeenW];
+          stale_reg <= load_data[StaleLsb+:StaleW];
+          held_reg  <= load_data[HeldLsb];
         end
         WordCoefLow: begin
           for (k = 1; k <= CoefLowTaps; k = k + 1) begin
@@ -400,31 +445,34 @@ module mh_nlp_path #(
     if (calc_valid && (step == CalcPower) && !rec_missing) begin
       ps_reg <= ps_leak_reg + {prod_reg[PowerW-PowerShift-1:0], {PowerShift{1'b0}}};
     end
+    if (calc_valid && (step == CalcHeld) && fq_reg) begin
+      held_reg <= held_next;
+    end
     if (calc_valid && (step == CalcBackground)) begin
       if (fq_reg && seed) begin
         bg_reg <= ps_reg;
       end else if (q_reg) begin
         bg_reg <= bg_reg + shifted_reg[PowerW-1:0];
-      end else if (fq_reg) begin
-        bg_reg <= bg_reg + (bg_reg >> RiseShift) + 1'b1;
       end
       if (fq_reg && settle) begin
         seeded_reg <= 1'b1;
       end
     end
 
-    // Count far-quiet samples far below the background or the fit level
-    // The count never wraps, because reaching 511 restarts the seed, and a
-    // seed sample clears it.
+    // Count the run below the threshold and the samples since a qualifying one
+    // Neither count passes its limit, because reaching it restarts the seed,
+    // and a seed sample clears both.
     if (calc_valid && (step == CalcBackground) && fq_reg) begin
-      low_reg <= drop_reg ? low_reg + 1'b1 : {LowW{1'b0}};
+      low_reg   <= drop_reg ? low_reg + 1'b1 : {LowW{1'b0}};
+      stale_reg <= q_reg ? {StaleW{1'b0}} : stale_reg + 1'b1;
     end
 
     // Count far-quiet samples since the seed started
     // Take the count one step after the background update, so that the zero
     // test reads the new bg from its register rather than from the adder.
     if (calc_valid && (step == CalcSeen) && fq_reg) begin
-      if ((bg_reg[PowerW-1:SilenceW] == {(PowerW - SilenceW) {1'b0}}) || (low_reg == LowMax)) begin
+      if ((bg_reg[PowerW-1:SilenceW] == {(PowerW - SilenceW) {1'b0}}) || (low_reg == run) ||
+          (stale_reg == stale_last)) begin
         seen_reg <= {SeenW{1'b0}};
       end else if (seen_reg != SeenMax) begin
         seen_reg <= seen_reg + 1'b1;
@@ -505,25 +553,41 @@ module mh_nlp_path #(
         end
         CalcQuiet: begin
           fq_reg <= !rec_missing && (quiet_reg >= taps);
+          trial_shift_reg <= TrialShiftMin + msb_index(trial_span);
         end
         CalcPower: begin
           esq_reg <= prod_reg[SquareW-1:0];
+          if (trial && (cfg_smooth > trial_shift_reg)) begin
+            settled_shift_reg <= trial_shift_reg;
+          end else begin
+            settled_shift_reg <= cfg_smooth;
+          end
         end
         CalcQualify: begin
-          q_reg <= fq_reg &&
-              (seed || ({{QualifyShift{1'b0}}, ps_reg} <= {bg_reg, {QualifyShift{1'b0}}}));
-          // Test 8*ps against Bf << 11 as ps >> 8 against Bf. The two agree
-          // exactly, because Bf << 8 has no bits below 2^8.
-          drop_reg <= fq_reg && !seed &&
-              (({ps_reg, {QualifyShift{1'b0}}} < {{QualifyShift{1'b0}}, bg_reg}) ||
-              (ps_reg[PowerW-1:LevelDropShift] < {{LevelPadW{1'b0}}, fit_level_reg}));
+          above_reg <= ({{QualifyShift{1'b0}}, ps_reg} > {bg_reg, {QualifyShift{1'b0}}}) ||
+              (rec_fit && !settle &&
+              ({{BoundPadW{1'b0}}, ps_reg[PowerW-1:BoundShift]} > fit_level_reg));
+          near_reg <= ({{NearShift{1'b0}}, ps_reg} <= {bg_reg, {NearShift{1'b0}}});
+          // Test 2*ps and 8*ps against Bf << 11 as ps >> 10 and ps >> 8 against
+          // Bf. Each pair agrees exactly, because Bf << 10 and Bf << 8 have no
+          // bits below 2^10 and 2^8.
+          if (trial) begin
+            drop_reg <= fq_reg && !seed &&
+                (({ps_reg, {NearShift{1'b0}}} < {{NearShift{1'b0}}, bg_reg}) ||
+                (ps_reg[PowerW-1:NearDropShift] < {{NearPadW{1'b0}}, fit_level_reg}));
+          end else begin
+            drop_reg <= fq_reg && !seed &&
+                (({ps_reg, {QualifyShift{1'b0}}} < {{QualifyShift{1'b0}}, bg_reg}) ||
+                (ps_reg[PowerW-1:LevelDropShift] < {{LevelPadW{1'b0}}, fit_level_reg}));
+          end
           diff_reg <= $signed({1'b0, ps_reg}) - $signed({1'b0, bg_reg});
           // Choose the shift a step ahead, so that a register drives the
           // amount of the barrel shift.
-          shift_reg <= settle ? cfg_settle_smooth : cfg_smooth;
+          shift_reg <= settle ? cfg_settle_smooth : settled_shift_reg;
           excitation_reg <= excitation_rounded[ExcW+ExcShift-1:ExcShift];
         end
         CalcFeedFirst: begin
+          q_reg <= fq_reg && (seed || !held_next);
           shifted_reg <= diff_reg >>> shift_reg;
           feed_reg <= prod_reg[FeedW-1:0];
           feed_low_reg <= {{(FeedLowW - ProdLowW) {prod_low_reg[ProdLowW-1]}}, prod_low_reg} +
@@ -638,6 +702,8 @@ module mh_nlp_path #(
               noise_reg[lane][NoiseW-1:NoiseFracW];
         end
         write_data[SeenLsb+:SeenW] = seen_reg;
+        write_data[StaleLsb+:StaleW] = stale_reg;
+        write_data[HeldLsb] = held_reg;
       end
       default: begin
         if (write_word <= WordAcfLast) begin

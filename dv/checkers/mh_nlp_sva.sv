@@ -52,7 +52,15 @@ module mh_nlp_sva #(
     input wire                        background_step,
     input wire                        seen_step,
     input wire                        shift_step,
+    input wire                        held_step,
     input wire [  `MH_NLP_SEEN_W-1:0] seen,
+    input wire [ `MH_NLP_STALE_W-1:0] stale,
+    input wire                        held,
+    input wire                        far_quiet,
+    input wire                        qualify,
+    input wire                        drop,
+    input wire                        wideband,
+    input wire [ `MH_NLP_POWER_W-1:0] ps,
     input wire                        seeded,
     input wire [ `MH_NLP_POWER_W-1:0] bg,
     input wire [                 7:0] smooth,
@@ -85,12 +93,19 @@ module mh_nlp_sva #(
   localparam integer LowW = `MH_NLP_LOW_W;
   localparam integer LevelW = `MH_NLP_LEVEL_W;
   localparam integer SeenW = `MH_NLP_SEEN_W;
+  localparam integer StaleW = `MH_NLP_STALE_W;
   localparam integer PowerW = `MH_NLP_POWER_W;
   localparam integer SmoothW = `MH_NLP_BACKGROUND_SMOOTH_W;
   localparam integer SilenceW = 7;
-  localparam [LowW-1:0] LowMax = {LowW{1'b1}};
-  localparam [SeenW-1:0] SeenMax = {SeenW{1'b1}};
-  localparam [SmoothW-1:0] SettleShiftMax = 4;
+  localparam [LowW-1:0] RunNarrow = 511;
+  localparam [LowW-1:0] RunWide = 1023;
+  localparam [SeenW-1:0] SeenMax = 16383;
+  localparam [SeenW-1:0] SeedCount = 128;
+  localparam [SeenW-1:0] SettleCount = 1023;
+  localparam integer TrialBase = 1007;
+  localparam [StaleW-1:0] StaleNarrow = 32767;
+  localparam [StaleW-1:0] StaleWide = 65535;
+  localparam integer SettleShiftMax = 4;
 
   integer                 word;
 
@@ -117,7 +132,65 @@ module mh_nlp_sva #(
 
   // Level of the fit held for its strobe, and of the fit stored per channel
   reg     [   LevelW-1:0] held_level_reg;
-  reg     [   LevelW-1:0] stored_level_reg [0:31];
+  reg     [   LevelW-1:0] stored_level_reg     [0:31];
+
+  // Background tests of the record, on bg before its update
+  logic   [         63:0] ps_wide;
+  logic   [         63:0] bg_wide;
+  logic   [         63:0] level_wide;
+  logic   [         63:0] run_value;
+  logic                   seed_sample;
+  logic                   above_bound;
+  logic                   held_expected;
+  logic                   drop_expected;
+  logic   [   StaleW-1:0] stale_last;
+  logic   [     LowW-1:0] low_run;
+  integer                 shift_limit;
+  logic   [  SmoothW-1:0] shift_expected;
+  reg                     held_expected_reg;
+  reg                     qualify_expected_reg;
+  reg     [   PowerW-1:0] bg_before_reg;
+  reg     [   StaleW-1:0] stale_expected_reg;
+
+  always_comb begin
+    ps_wide = 64'(ps);
+    bg_wide = 64'(bg);
+    level_wide = (bg_wide > (64'(record_level) << 11)) ? bg_wide : (64'(record_level) << 11);
+    seed_sample = seen < SeedCount;
+    above_bound = (ps_wide > 8 * bg_wide) ||
+        (record_fit && (seen >= SettleCount) && ((ps_wide >> 14) > 64'(record_level)));
+    if (!far_quiet) begin
+      held_expected = held;
+    end else if (seed_sample) begin
+      held_expected = 1'b0;
+    end else if (above_bound) begin
+      held_expected = 1'b1;
+    end else if (ps_wide <= 2 * bg_wide) begin
+      held_expected = 1'b0;
+    end else begin
+      held_expected = held;
+    end
+    run_value = (seen != SeenMax) ? 2 * ps_wide : 8 * ps_wide;
+    drop_expected = far_quiet && !seed_sample && (run_value < level_wide);
+    stale_last = wideband ? StaleWide : StaleNarrow;
+    low_run = wideband ? RunWide : RunNarrow;
+    if (seen < SettleCount) begin
+      shift_limit = SettleShiftMax;
+    end else if (seen != SeenMax) begin
+      shift_limit = SettleShiftMax + $clog2(int'(seen) - TrialBase + 1) - 1;
+    end else begin
+      shift_limit = 255;
+    end
+    shift_expected = (int'(smooth) > shift_limit) ? SmoothW'(shift_limit) : smooth;
+  end
+
+  // These follow every edge, as $past would.
+  always @(posedge clk) begin
+    held_expected_reg <= held_expected;
+    qualify_expected_reg <= far_quiet && (seed_sample || !held_expected);
+    bg_before_reg <= bg;
+    stale_expected_reg <= qualify ? {StaleW{1'b0}} : stale + 1'b1;
+  end
 
   // Age the record
   always @(posedge clk) begin
@@ -303,26 +376,63 @@ module mh_nlp_sva #(
   a_done_when_hold_free :
   assert property (@(posedge clk) disable iff (!rst_n) (refit_done && refit_done_ok) |-> !hold_armed);
 
-  // Reaching 511 restarts the seed, so the low count never wraps
-  a_low_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) low_step |-> (low != LowMax));
+  // Reaching run restarts the seed, so a sample below the threshold finds low under run
+  a_low_within_run :
+  assert property (@(posedge clk) disable iff (!rst_n) low_step |-> (low < low_run));
 
-  // seen stays at 1023 unless the seed starts again
+  a_run_starts_seed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (seen_step && (low == low_run)) |=> (seen == {SeenW{1'b0}}));
+
+  // seen stays at 16383 unless the seed starts again
   a_seen_saturates :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (seen_step && (seen == SeenMax) && (bg[PowerW-1:SilenceW] != 0) && (low != LowMax))
-      |=> (seen == SeenMax));
+      (seen_step && (seen == SeenMax) && (bg[PowerW-1:SilenceW] != 0) && (low != low_run) &&
+      (stale != stale_last)) |=> (seen == SeenMax));
 
-  // A record with seen saturated is no settling sample and leaves seeded alone
-  a_saturated_not_seeded :
+  // A record after the settling samples leaves seeded alone
+  a_settled_not_seeded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (background_step && (seen == SeenMax) && !seeded) |=> !seeded);
+      (background_step && (seen >= SettleCount) && !seeded) |=> !seeded);
 
-  // Settling samples move bg with SMOOTH clamped at 4
-  a_settle_shift :
+  // Settling and trial samples clamp SMOOTH
+  a_record_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_step |-> (shift == shift_expected));
+
+  // Hold and qualify a far-quiet sample
+  a_held_update :
   assert property (@(posedge clk) disable iff (!rst_n)
-      shift_step |->
-      (shift == (((seen != SeenMax) && (smooth > SettleShiftMax)) ? SettleShiftMax : smooth)));
+      held_step |=> ((held == held_expected_reg) && (qualify == qualify_expected_reg)));
+
+  a_held_seed_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (held_step && far_quiet && seed_sample) |=> !held);
+
+  // A sample that does not qualify leaves bg where it is
+  a_unqualified_holds_bg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (background_step && !qualify) |=> (bg == bg_before_reg));
+
+  // The run uses the 3 dB threshold exactly on trial samples
+  a_run_threshold :
+  assert property (@(posedge clk) disable iff (!rst_n) background_step |-> (drop == drop_expected));
+
+  // stale counts from the last qualifying sample and never passes last
+  a_stale_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (background_step && far_quiet) |=> (stale == stale_expected_reg));
+
+  a_stale_within_last :
+  assert property (@(posedge clk) disable iff (!rst_n) record_calc |-> (stale <= stale_last));
+
+  a_stale_starts_seed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (seen_step && (stale == stale_last)) |=> (seen == {SeenW{1'b0}}));
+
+  // A far-quiet sample that finds stale at last is a seed sample
+  a_stale_last_seeded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (background_step && far_quiet && (stale == stale_last)) |-> (seed_sample && qualify));
 
   // Bf is zero without a fit, and otherwise the level of the last stored fit
   a_level_without_fit :
@@ -434,11 +544,19 @@ bind mh_nlp mh_nlp_sva #(
     .shaped(shaped_reg),
     .start_shaped(start_shaped),
     .settle_sample(u_path.calc_valid && (u_path.step == u_path.CalcBackground) &&
-        u_path.fq_reg && (u_path.seen_reg != {`MH_NLP_SEEN_W{1'b1}})),
+        u_path.fq_reg && (u_path.seen_reg < `MH_NLP_SEEN_W'd1023)),
     .background_step(u_path.calc_valid && (u_path.step == u_path.CalcBackground)),
     .seen_step(u_path.calc_valid && (u_path.step == u_path.CalcSeen) && u_path.fq_reg),
     .shift_step(u_path.calc_valid && (u_path.step == u_path.CalcFeedFirst)),
+    .held_step(u_path.calc_valid && (u_path.step == u_path.CalcHeld)),
     .seen(u_path.seen_reg),
+    .stale(u_path.stale_reg),
+    .held(u_path.held_reg),
+    .far_quiet(u_path.fq_reg),
+    .qualify(u_path.q_reg),
+    .drop(u_path.drop_reg),
+    .wideband(wideband_reg),
+    .ps(u_path.ps_reg),
     .seeded(u_path.seeded_reg),
     .bg(u_path.bg_reg),
     .smooth(cfg_nlp_background[7:0]),

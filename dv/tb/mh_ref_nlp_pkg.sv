@@ -7,14 +7,22 @@ package mh_ref_nlp_pkg;
   localparam int Unity = 65536;
   localparam int FreshQuiet = 128;
   localparam int SettleQuiet = 1023;
+  localparam int TrialQuiet = 16383;
   localparam int SettleShift = 4;
   localparam longint unsigned SilentLevel = 64'd1 << 7;
   localparam int DropRun = 511;
+  localparam int DropRunWide = 1023;
+  localparam int StaleNarrow = 32767;
+  localparam int StaleWide = 65535;
+  localparam int TrialShiftBase = 4;
+  localparam int TrialShiftOffset = 1007;
   localparam int FitLevelShift = 11;
+  localparam int FitBoundShift = 14;
   localparam longint unsigned LfsrTaps = 64'h8020_0003;
   localparam longint unsigned PowerMask = (64'd1 << 43) - 1;
   localparam int PowerFraction = 6;
   localparam int QualifyShift = 3;
+  localparam int TrialShift = 1;
   localparam int LevelShift = 2;
   localparam int NoiseFraction = 6;
   localparam longint PredictorMax = (64'sd1 <<< 20) - 1;
@@ -251,6 +259,8 @@ package mh_ref_nlp_pkg;
     longint unsigned bg;
     int seen;
     int low;
+    int stale;
+    bit held;
     bit seeded;
     int quiet;
     shortint he[Order+1];
@@ -288,6 +298,9 @@ package mh_ref_nlp_pkg;
     longint qualified_records;
     longint gated_records;
     longint drop_seeds;
+    longint trial_drop_seeds;
+    longint deep_drop_seeds;
+    longint stale_seeds;
     longint seeded_blocks;
     int longest_low;
 
@@ -301,6 +314,9 @@ package mh_ref_nlp_pkg;
       qualified_records = 0;
       gated_records = 0;
       drop_seeds = 0;
+      trial_drop_seeds = 0;
+      deep_drop_seeds = 0;
+      stale_seeds = 0;
       seeded_blocks = 0;
       longest_low = 0;
       reset();
@@ -349,6 +365,8 @@ package mh_ref_nlp_pkg;
       bg = 0;
       seen = 0;
       low = 0;
+      stale = 0;
+      held = 1'b0;
       seeded = 1'b0;
       quiet = 0;
       foreach (he[i]) he[i] = 0;
@@ -416,10 +434,16 @@ package mh_ref_nlp_pkg;
       bit fq;
       bit seed;
       bit settle;
+      bit trial;
+      bit above;
+      bit start;
       int shift;
+      int run;
+      int last;
       bit drop;
       bit q;
       longint unsigned drop_level;
+      longint unsigned run_power;
       longint e;
       longint d;
       longint difference;
@@ -458,27 +482,52 @@ package mh_ref_nlp_pkg;
         fq = quiet >= taps;
         seed = seen < FreshQuiet;
         settle = seen < SettleQuiet;
-        shift = (settle && smooth > SettleShift) ? SettleShift : smooth;
+        trial = seen < TrialQuiet;
+
+        // Shift of the record, which grows over the trial samples after the settling samples
+        if (settle) shift = SettleShift;
+        else if (trial) shift = TrialShiftBase + mh_ref_nlp_msb(longint'(seen - TrialShiftOffset));
+        else shift = smooth;
+        if (shift > smooth) shift = smooth;
         drop_level = (bg > (fit_level << FitLevelShift)) ? bg : fit_level << FitLevelShift;
-        drop = fq && !seed && (ps << QualifyShift) < drop_level;
-        q = fq && (seed || ps <= (bg << QualifyShift));
+
+        // Hold the samples above the bound until ps is back within 3 dB
+        above = ps > (bg << QualifyShift) ||
+            (fit && !settle && (ps >> FitBoundShift) > fit_level);
+        if (fq) begin
+          if (seed) held = 1'b0;
+          else if (above) held = 1'b1;
+          else if (ps <= (bg << 1)) held = 1'b0;
+        end
+        q = fq && (seed || !held);
+
+        // A trial sample is in the run 3 dB down, a later one 9 dB down
+        run_power = trial ? ps << TrialShift : ps << QualifyShift;
+        drop = fq && !seed && run_power < drop_level;
         if (fq && seed) begin
           bg = ps;
         end else if (q) begin
           difference = longint'(ps) - longint'(bg);
           bg = longint'(bg) + (difference >>> shift);
-        end else if (fq) begin
-          bg = bg + (bg >> 12) + 1;
         end
         bg = bg & PowerMask;
 
-        // Count the seed, the settling samples and the drop run
+        // Count the run, the stale samples and the seed
         if (fq) begin
+          run = in.wideband ? DropRunWide : DropRun;
+          last = in.wideband ? StaleWide : StaleNarrow;
           low = drop ? low + 1 : 0;
+          stale = q ? 0 : stale + 1;
           if (low > longest_low) longest_low = low;
-          if (low == DropRun && bg >= SilentLevel) drop_seeds++;
-          seen = (bg < SilentLevel || low == DropRun) ? 0 :
-              (seen < SettleQuiet) ? seen + 1 : SettleQuiet;
+          start = bg < SilentLevel || low == run || stale == last;
+          if (bg >= SilentLevel && low == run) begin
+            drop_seeds++;
+            if (trial) trial_drop_seeds++;
+            else deep_drop_seeds++;
+          end else if (bg >= SilentLevel && stale == last) begin
+            stale_seeds++;
+          end
+          seen = start ? 0 : (seen < TrialQuiet) ? seen + 1 : TrialQuiet;
           if (settle) seeded = 1'b1;
         end
         if (q) begin

@@ -435,6 +435,262 @@ module mh_nlp_tb #(
     if (store_first >= 0 && cycle >= store_first + StoreCycles) store_first = -1;
   endfunction
 
+  // Background fields of a channel, zero before the first record after a restart
+  typedef struct {
+    longint unsigned ps;
+    longint unsigned bg;
+    int seen;
+    int low;
+    int stale;
+    int quiet;
+    bit held;
+    bit seeded;
+    bit fit;
+    longint unsigned fit_level;
+  } background_t;
+
+  localparam int SeedSamples = 128;
+  localparam int SettleSamples = 1023;
+  localparam int TrialSamples = 16383;
+  localparam int RunNarrow = 511;
+  localparam int RunWide = 1023;
+  localparam int StaleNarrowLimit = 32767;
+  localparam int StaleWideLimit = 65535;
+  localparam int TrialBase = 1007;
+  localparam longint unsigned SilenceFloor = 128;
+  localparam longint unsigned PowerLimit = (64'd1 << 43) - 1;
+  localparam int FitShift = 11;
+
+  // Cases of the background rules that the nlp run must reach
+  localparam int HitAboveBg = 0;
+  localparam int HitAboveFitAlone = 1;
+  localparam int HitFitInSettling = 2;
+  localparam int HitFitWithoutFit = 3;
+  localparam int HitHeldKept = 4;
+  localparam int HitHeldReleased = 5;
+  localparam int HitBgKept = 6;
+  localparam int HitWindowTrial = 7;
+  localparam int HitWindowAfter = 8;
+  localparam int HitSeenSaturated = 9;
+  localparam int HitStaleNarrow = 10;
+  localparam int HitStaleWide = 11;
+  localparam int HitStaleFar = 12;
+  localparam int HitStaleMissing = 13;
+  localparam int HitTrialSeed = 14;
+  localparam int HitDeepSeed = 15;
+  localparam int HitTrialShift = 16;
+  localparam int HitRunNarrow = 17;
+  localparam int HitRunWide = 18;
+  localparam int Hits = 19;
+
+  longint rule_hits[Hits];
+
+  // What the last record of each channel did by the bench's reading
+  bit record_drop[NUM_CHANNELS];
+  bit record_below_bg[NUM_CHANNELS];
+  bit record_below_fit[NUM_CHANNELS];
+  bit record_start[NUM_CHANNELS];
+
+  function automatic string hit_name(int hit);
+    case (hit)
+      HitAboveBg: return "a sample above 8*bg";
+      HitAboveFitAlone: return "a sample above the fit bound alone";
+      HitFitInSettling: return "the fit bound waived in the settling samples";
+      HitFitWithoutFit: return "the fit bound waived with no fit";
+      HitHeldKept: return "a held sample more than 3 dB above bg";
+      HitHeldReleased: return "a held run released within 3 dB";
+      HitBgKept: return "bg kept by a far-quiet sample that did not qualify";
+      HitWindowTrial: return "a sample 3 to 9 dB down at seen 16382";
+      HitWindowAfter: return "a sample 3 to 9 dB down at seen 16383";
+      HitSeenSaturated: return "seen held at 16383";
+      HitStaleNarrow: return "a narrowband seed at stale 32767";
+      HitStaleWide: return "a wideband seed at stale 65535";
+      HitTrialShift: return "a trial sample after the settling samples with its shift below SMOOTH";
+      HitRunNarrow: return "a narrowband seed from a run of 511";
+      HitRunWide: return "a wideband seed from a run of 1023";
+      HitStaleFar: return "stale held by far-end activity";
+      HitStaleMissing: return "stale held by a missing sample";
+      HitTrialSeed: return "a seed from a trial run";
+      HitDeepSeed: return "a seed from a run 9 dB down";
+      default: return "?";
+    endcase
+  endfunction
+
+  function automatic int top_bit(longint value);
+    int index;
+    index = 0;
+    while (value > 1) begin
+      value = value >> 1;
+      index++;
+    end
+    return index;
+  endfunction
+
+  function automatic background_t background_of(int channel);
+    background_t state;
+    state = '{default: 0};
+    if (model[channel].fresh) return state;
+    state.ps = model[channel].ps;
+    state.bg = model[channel].bg;
+    state.seen = model[channel].seen;
+    state.low = model[channel].low;
+    state.stale = model[channel].stale;
+    state.quiet = model[channel].quiet;
+    state.held = model[channel].held;
+    state.seeded = model[channel].seeded;
+    state.fit = model[channel].fit;
+    state.fit_level = model[channel].fit_level;
+    return state;
+  endfunction
+
+  function automatic void check_field(int channel, string field, longint seen_value,
+                                      longint predicted, string context_text);
+    if (seen_value != predicted) begin
+      fail($sformatf("channel %0d: model %s %0d, expected %0d (%s)", channel, field, seen_value,
+                     predicted, context_text));
+    end
+  endfunction
+
+  // Hold the model's background fields after a record to the bench's own reading of the rules
+  function automatic void check_background(int channel, mh_ref_nlp_in_t in, background_t prior,
+                                           mh_ref_nlp_out_t out);
+    background_t result;
+    background_t predicted;
+    longint unsigned level;
+    longint unsigned fit_level;
+    longint unsigned run_value;
+    longint move;
+    int taps;
+    int limit;
+    int run;
+    int smooth;
+    int shift;
+    bit far_quiet;
+    bit seed;
+    bit settle;
+    bit trial;
+    bit above_bg;
+    bit above_fit;
+    bit qualify;
+    bit in_window;
+    string context_text;
+
+    result = background_of(channel);
+    predicted = prior;
+    predicted.fit = result.fit;
+    predicted.fit_level = result.fit_level;
+    predicted.seeded = out.closed ? 1'b0 : prior.seeded;
+    taps = in.wideband ? MAX_TAPS : MAX_TAPS / 2;
+    limit = in.wideband ? StaleWideLimit : StaleNarrowLimit;
+    run = in.wideband ? RunWide : RunNarrow;
+    smooth = int'(active_cfg[channel].background[7:0]);
+    record_drop[channel] = 1'b0;
+    record_below_bg[channel] = 1'b0;
+    record_below_fit[channel] = 1'b0;
+    record_start[channel] = 1'b0;
+    far_quiet = 1'b0;
+    qualify = 1'b0;
+
+    // Power and far-end count
+    if (!in.missing) begin
+      predicted.ps = prior.ps - (prior.ps >> 6) + (longint'(longint'(in.e) * longint'(in.e)) << 6);
+      predicted.quiet = in.far ? 0 : (prior.quiet < 65535) ? prior.quiet + 1 : 65535;
+      far_quiet = predicted.quiet >= taps;
+    end
+
+    if (far_quiet) begin
+      seed = prior.seen < SeedSamples;
+      settle = prior.seen < SettleSamples;
+      trial = prior.seen < TrialSamples;
+      fit_level = prior.fit_level << FitShift;
+      level = (prior.bg > fit_level) ? prior.bg : fit_level;
+
+      // Bound and hold
+      above_bg = predicted.ps > 8 * prior.bg;
+      above_fit = prior.fit && !settle && (predicted.ps >> 14) > prior.fit_level;
+      if (seed) predicted.held = 1'b0;
+      else if (above_bg || above_fit) predicted.held = 1'b1;
+      else if (predicted.ps <= 2 * prior.bg) predicted.held = 1'b0;
+      qualify = seed || !predicted.held;
+
+      // Step of bg
+      if (settle) shift = 4;
+      else if (trial) shift = 4 + top_bit(prior.seen - TrialBase);
+      else shift = smooth;
+      if (shift > smooth) shift = smooth;
+      else if (!settle && trial && shift < smooth) rule_hits[HitTrialShift]++;
+      if (seed) begin
+        predicted.bg = predicted.ps;
+      end else if (qualify) begin
+        move = longint'(predicted.ps) - longint'(prior.bg);
+        predicted.bg = (longint'(prior.bg) + (move >>> shift)) & PowerLimit;
+      end
+
+      // Run, stale count and seed start
+      run_value = trial ? 2 * predicted.ps : 8 * predicted.ps;
+      record_drop[channel] = !seed && run_value < level;
+      record_below_bg[channel] = run_value < prior.bg;
+      record_below_fit[channel] = run_value < fit_level;
+      predicted.low = record_drop[channel] ? prior.low + 1 : 0;
+      predicted.stale = qualify ? 0 : prior.stale + 1;
+      record_start[channel] = predicted.bg < SilenceFloor || predicted.low == run ||
+          predicted.stale == limit;
+      if (record_start[channel]) predicted.seen = 0;
+      else if (prior.seen < TrialSamples) predicted.seen = prior.seen + 1;
+      if (settle) predicted.seeded = 1'b1;
+
+      // Count the cases that decide each rule
+      if (!seed && above_bg) rule_hits[HitAboveBg]++;
+      if (!seed && !above_bg && above_fit) rule_hits[HitAboveFitAlone]++;
+      if (!seed && !above_bg && (predicted.ps >> 14) > prior.fit_level) begin
+        if (prior.fit && settle) rule_hits[HitFitInSettling]++;
+        if (!prior.fit && !settle) rule_hits[HitFitWithoutFit]++;
+      end
+      if (!seed && !above_bg && !above_fit && prior.held) begin
+        if (predicted.held) rule_hits[HitHeldKept]++;
+        else rule_hits[HitHeldReleased]++;
+      end
+      if (!qualify) rule_hits[HitBgKept]++;
+      in_window = !seed && 2 * predicted.ps < level && 8 * predicted.ps >= level;
+      if (in_window && prior.seen == TrialSamples - 1) rule_hits[HitWindowTrial]++;
+      if (in_window && prior.seen == TrialSamples) rule_hits[HitWindowAfter]++;
+      if (prior.seen == TrialSamples && !record_start[channel]) rule_hits[HitSeenSaturated]++;
+      if (predicted.stale == limit && predicted.bg >= SilenceFloor &&
+          predicted.low != run) begin
+        if (in.wideband) rule_hits[HitStaleWide]++;
+        else rule_hits[HitStaleNarrow]++;
+      end
+      if (predicted.low == run && predicted.bg >= SilenceFloor) begin
+        if (trial) rule_hits[HitTrialSeed]++;
+        else rule_hits[HitDeepSeed]++;
+        if (in.wideband) rule_hits[HitRunWide]++;
+        else rule_hits[HitRunNarrow]++;
+      end
+    end else if (prior.stale > 0) begin
+      if (in.missing) rule_hits[HitStaleMissing]++;
+      else rule_hits[HitStaleFar]++;
+    end
+
+    // Compare every field
+    context_text = $sformatf(
+        "ps %0d, bg %0d, Bf %0d, fit %0d, seen %0d, held %0d, e %0d, far %0d, missing %0d",
+        predicted.ps, prior.bg, prior.fit_level, prior.fit, prior.seen,
+        prior.held, in.e, in.far, in.missing);
+    check_field(channel, "ps", longint'(result.ps), longint'(predicted.ps), context_text);
+    check_field(channel, "quiet", result.quiet, predicted.quiet, context_text);
+    check_field(channel, "far-quiet", longint'(out.far_quiet), longint'(far_quiet), context_text);
+    check_field(channel, "held", longint'(result.held), longint'(predicted.held), context_text);
+    check_field(channel, "qualify", longint'(out.qualified), longint'(qualify), context_text);
+    check_field(channel, "bg", longint'(result.bg), longint'(predicted.bg), context_text);
+    check_field(channel, "low", result.low, predicted.low, context_text);
+    check_field(channel, "stale", result.stale, predicted.stale, context_text);
+    check_field(channel, "seen", result.seen, predicted.seen, context_text);
+    check_field(channel, "seeded", longint'(result.seeded), longint'(predicted.seeded),
+                context_text);
+  endfunction
+
+  mh_ref_nlp_out_t record_out[NUM_CHANNELS];
+
   // Take the record, run the model and schedule the other units' results
   function automatic void take_record();
     expect_t item;
@@ -444,6 +700,7 @@ module mh_nlp_tb #(
     bit was_fresh;
     int v_before;
     int w_before;
+    background_t prior;
     channel = flight.channel;
     in_flight = 1'b1;
     taken_cycle = cycle;
@@ -462,7 +719,10 @@ module mh_nlp_tb #(
     was_fresh = model[channel].fresh;
     v_before = model[channel].v;
     w_before = model[channel].w;
+    prior = background_of(channel);
     model[channel].record(flight.in, active_cfg[channel], item.out);
+    check_background(channel, flight.in, prior, item.out);
+    record_out[channel] = item.out;
 
     // Weights that move with a zero step
     if (!was_fresh) begin
@@ -805,8 +1065,8 @@ module mh_nlp_tb #(
     if (chance(4)) plan.in.far = !plan.in.far;
 
     // Put an e(n) of about 30 times the background's rms at the 129th far-quiet sample after a
-    // restart or a silence, the first one in which bg no longer follows ps. It must not qualify,
-    // so bg hardly moves, and ps is back under the bound within about 40 samples.
+    // restart or a silence, the first one in which bg no longer follows ps. It sets held, so bg
+    // does not move until ps is back within 3 dB of it, about 160 samples later.
     impulse = 1'b0;
     if (model[channel].fresh || model[channel].seen < FreshQuiet) stepped[channel] = 1'b0;
     if (!model[channel].fresh && model[channel].seen == FreshQuiet && !stepped[channel] &&
@@ -1022,22 +1282,28 @@ module mh_nlp_tb #(
       if (enabled[c] && wideband[c]) offer(plan_record(c, 1'b1), gap_max);
   endtask
 
-  // Seeds that a drop of ps started and blocks that held a seed sample, over all channels
-  function automatic string seed_figures();
-    longint drops;
+  // Seeds that a run or the stale limit started and blocks that held a seed sample
+  function automatic string seed_figures(int first, int count);
+    longint trial_drops;
+    longint deep_drops;
+    longint stale;
     longint blocks;
     int longest;
-    drops = 0;
+    trial_drops = 0;
+    deep_drops = 0;
+    stale = 0;
     blocks = 0;
     longest = 0;
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      drops += model[c].drop_seeds;
+    for (int c = first; c < first + count; c++) begin
+      trial_drops += model[c].trial_drop_seeds;
+      deep_drops += model[c].deep_drop_seeds;
+      stale += model[c].stale_seeds;
       blocks += model[c].seeded_blocks;
       if (model[c].longest_low > longest) longest = model[c].longest_low;
     end
     return $sformatf(
-        "seeds started by a drop of ps %0d, longest drop %0d samples, blocks with a seed sample %0d",
-        drops, longest, blocks);
+        "seeds started by a run %0d (%0d trial runs, %0d runs 9 dB down), by the stale limit %0d, longest run %0d samples, blocks with a seed sample %0d",
+        trial_drops + deep_drops, trial_drops, deep_drops, stale, longest, blocks);
   endfunction
 
   task automatic progress(string phase);
@@ -1091,88 +1357,160 @@ module mh_nlp_tb #(
     progress(label);
   endtask
 
-  // Drop runs
+  // Background rules
 
-  localparam int DropChannels = 4;
-  localparam int SeedRun = 511;
-  localparam int SettleRun = 1023;
-  localparam int FitShift = 11;
-  localparam int DropFrames = 4800;
-  localparam int BelowFitFrames = 3200;
-  localparam int SettleFrames = 320;
-  localparam int HoldLimit = 3000;
+  localparam int RuleChannels = 4;
+  localparam int RunIndex = 0;
+  localparam int StaleNarrowIndex = 1;
+  localparam int StaleWideIndex = 2;
+  localparam int BoundaryIndex = 3;
+  localparam int RuleFrameLimit = 40000;
+  localparam longint RuleResultBudget = 30;
+  localparam int Bursts = 4;
 
-  // Stages of a drop channel
-  localparam int StageSpeech = 0;
-  localparam int StageTalk = 1;
-  localparam int StageQuiet = 2;
-  localparam int StageAfter = 3;
-  localparam int StageTail = 4;
-  localparam int StageSettle = 5;
-  localparam int StageSilence = 6;
-  localparam int StageHold = 7;
+  // Parts of the phase, each with its own NLP_BACKGROUND
+  localparam int PartBreaks = 0;
+  localparam int PartNoFit = 1;
+  localparam int PartFitBackground = 2;
+  localparam int PartAboveFit = 3;
+  localparam int PartBelowFit = 4;
+  localparam int PartFinish = 5;
 
-  // What breaks into a drop run
-  localparam int BreakAim = 0;
-  localparam int BreakMissing = 1;
-  localparam int BreakFar = 2;
+  // Steps of a channel
+  localparam int StepIdle = 0;
+  localparam int StepSpeech = 1;
+  localparam int StepTalk = 2;
+  localparam int StepRun = 3;
+  localparam int StepAfter = 4;
+  localparam int StepTail = 5;
+  localparam int StepSilence = 6;
+  localparam int StepWait = 7;
+  localparam int StepRise = 8;
+  localparam int StepDip = 9;
+  localparam int StepDeep = 10;
+  localparam int StepSettle = 11;
+  localparam int StepPause = 12;
+  localparam int StepBurst = 13;
+
+  // What is laid over a run
+  localparam int BreakNone = 0;
+  localparam int BreakHold = 1;
+  localparam int BreakSpeech = 2;
   localparam int BreakRestart = 3;
-  localparam int BreakAimSeed = 4;
-  localparam int BreakNone = 5;
-  localparam int BreakKinds = 6;
 
-  // What a drop sample is below: bg alone, Bf << 11 alone, or both. A run whose samples were
+  // What a run sample is below: bg alone, Bf << 11 alone, or both. A run whose samples were
   // not all of one kind counts as mixed.
   localparam int SourceBg = 0;
   localparam int SourceFit = 1;
   localparam int SourceBoth = 2;
   localparam int Sources = 3;
 
-  int drop_channel[DropChannels];
-  int drop_stage[DropChannels];
-  int drop_left[DropChannels];
-  int drop_break[DropChannels];
-  int drop_target[DropChannels];
-  int drop_runs[DropChannels];
-  real drop_speech[DropChannels];
-  bit drop_restart[DropChannels];
-  bit drop_held_missing[DropChannels];
-  bit drop_held_far[DropChannels];
-  int drop_talk_min;
-  int drop_talk_max;
-  int drop_restart_stage;
-  bit drop_plain;
-  bit drop_hold_speech;
-  bit drop_hold_seed;
-  bit drop_hold_tail;
-  int drop_next_break;
-  longint drop_seeds_start;
-  longint drop_broken[BreakKinds];
-  longint drop_seeds_through[BreakKinds];
-  longint drop_aim_holds;
-  int run_samples[DropChannels][Sources];
-  bit run_unfitted[DropChannels];
-  longint drop_samples_of[Sources];
-  longint drop_runs_of[Sources];
-  longint drop_seeds_of[Sources];
-  longint drop_seeds_bg_fitted;
-  longint drop_samples_bg_fitted;
+  int rule_channel[RuleChannels];
+  int rule_step[RuleChannels];
+  int rule_left[RuleChannels];
+  real rule_level[RuleChannels];
+  real rule_gain[RuleChannels];
+  real rule_speech[RuleChannels];
+  bit rule_restart[RuleChannels];
+  bit rule_done[RuleChannels];
+  bit rule_impulse[RuleChannels];
+  int rule_part;
+  int rule_frames;
+  longint rule_records;
 
-  function automatic void drop_clear(int index);
-    drop_held_missing[index] = 1'b0;
-    drop_held_far[index] = 1'b0;
+  // Runs of the run channel
+  int run_cycle;
+  int run_break;
+  int run_hold_at;
+  int run_missing_at;
+  int run_hold_left;
+  int run_missing_left;
+  bit run_held_far;
+  bit run_held_missing;
+  bit run_burst;
+  int run_samples[RuleChannels][Sources];
+  bit run_fitted[RuleChannels];
+  bit run_unfitted[RuleChannels];
+  longint unsigned part_fit_level;
+  bit capture_fit;
+  int settled_installs;
+  longint runs_of[Sources];
+  longint seeds_of[Sources];
+  longint seeds_bg_fitted;
+  longint seeds_bg_unfitted;
+  longint seeds_through_far;
+  longint seeds_through_missing;
+  longint runs_restarted;
+  longint runs_broken_by_speech;
+  longint closes_on_run_end;
+  longint closes_on_first_seed;
+  longint aim_holds;
+
+  // Stale runs
+  int stale_count[RuleChannels];
+  longint unsigned stale_bg[RuleChannels];
+  int stale_hold_left[RuleChannels];
+  bit stale_hold_far[RuleChannels];
+  int stale_holds_due[RuleChannels];
+  int stale_far_records[RuleChannels];
+  int stale_missing_records[RuleChannels];
+  bit stale_seeded[RuleChannels];
+
+  // Held runs on the rule channels, the boundary of the trial samples and the bursts
+  bit held_open[RuleChannels];
+  longint unsigned held_bg[RuleChannels];
+  longint holds_opened;
+  longint holds_released;
+  longint holds_ended_by_seed;
+  int bursts_left;
+  bit boundary_trial_seen;
+  bit boundary_after_seen;
+  longint saturated_records;
+
+  function automatic real db_of(longint unsigned value, longint unsigned reference);
+    if (value == 0 || reference == 0) return -999.0;
+    return 10.0 * $log10(real'(value) / real'(reference));
   endfunction
 
-  // Start near-end speech. It lasts until the settling samples of the seed are over and then
-  // 40 to 160 frames more, because bg and B follow ps closely while they settle, and no run
-  // would start after shorter speech.
-  function automatic void drop_speak(int index);
-    drop_stage[index] = StageSpeech;
-    drop_left[index]  = draw_range(40, 160);
+  function automatic int limit_of(int index);
+    return wideband[rule_channel[index]] ? StaleWideLimit : StaleNarrowLimit;
+  endfunction
+
+  function automatic int run_of(int index);
+    return wideband[rule_channel[index]] ? RunWide : RunNarrow;
+  endfunction
+
+  function automatic bit settled(int channel);
+    return !model[channel].fresh && model[channel].seen >= SettleSamples;
+  endfunction
+
+  function automatic void start_speech(int index, int after_min, int after_max);
+    rule_step[index] = StepSpeech;
+    rule_left[index] = draw_range(after_min, after_max);
+  endfunction
+
+  // Start a run with what is laid over it
+  function automatic void start_run(int index, int kind);
+    rule_step[index] = StepRun;
+    run_break = kind;
+    run_hold_at = draw_range(20, 200);
+    run_missing_at = draw_range(250, 450);
+    run_hold_left = (kind == BreakHold) ? draw_range(1, 40) : (kind == BreakSpeech) ?
+        draw_range(8, 20) : 0;
+    run_missing_left = (kind == BreakHold) ? draw_range(1, 6) : 0;
+    run_held_far = 1'b0;
+    run_held_missing = 1'b0;
+    run_burst = 1'b0;
+  endfunction
+
+  function automatic void clear_run(int index);
+    for (int s = 0; s < Sources; s++) run_samples[index][s] = 0;
+    run_fitted[index] = 1'b0;
+    run_unfitted[index] = 1'b0;
   endfunction
 
   // Count a run that ended by its kind, and whether it started the seed
-  function automatic void drop_end_run(int index, bit seeded);
+  function automatic void end_run(int index, bit seeded);
     int kind;
     if (run_samples[index][SourceBg] + run_samples[index][SourceFit] +
         run_samples[index][SourceBoth] == 0)
@@ -1181,60 +1519,83 @@ module mh_nlp_tb #(
     else if (run_samples[index][SourceBg] == 0 && run_samples[index][SourceBoth] == 0)
       kind = SourceFit;
     else kind = SourceBoth;
-    drop_runs_of[kind]++;
+    runs_of[kind]++;
     if (seeded) begin
-      drop_seeds_of[kind]++;
-      if (kind == SourceBg && !run_unfitted[index]) drop_seeds_bg_fitted++;
+      seeds_of[kind]++;
+      if (kind == SourceBg && !run_unfitted[index]) seeds_bg_fitted++;
+      if (kind == SourceBg && !run_fitted[index]) seeds_bg_unfitted++;
     end
-    for (int s = 0; s < Sources; s++) run_samples[index][s] = 0;
-    run_unfitted[index] = 1'b0;
+    clear_run(index);
   endfunction
 
-  // Background, speech or far-end talk, with the break of the run laid over it
-  function automatic plan_t drop_record(int index, bit subframe);
+  // Background, speech, silence or far-end talk, with what the step lays over it
+  function automatic plan_t rule_record(int index, bit subframe);
     plan_t plan;
     int channel;
     int low;
+    int taps;
     real value;
-    channel = drop_channel[index];
+    channel = rule_channel[index];
     low = model[channel].fresh ? 0 : model[channel].low;
-    value = background(channel);
+    taps = wideband[channel] ? MAX_TAPS : MAX_TAPS / 2;
+    value = rule_level[index] * rule_gain[index] * gauss();
+    rule_impulse[index] = 1'b0;
+    if (index == RunIndex) run_burst = 1'b0;
     plan.in.far = 1'b0;
     plan.in.missing = 1'b0;
-    case (drop_stage[index])
-      StageSpeech: value += drop_speech[index] * gauss();
-      StageTalk, StageTail: plan.in.far = 1'b1;
-      StageSilence: value = 0.0;
-      StageQuiet: begin
-        case (drop_break[index])
-          // Hold the run at 510 with missing samples until the record that closes the block
-          BreakAim: begin
-            if (low == SeedRun - 1 && !model[channel].closes_now()) begin
-              plan.in.missing = 1'b1;
-              drop_aim_holds++;
-            end
-          end
-          // Hold it at 511 instead, so that the close lands on the first seed sample
-          BreakAimSeed: begin
-            if (low == SeedRun && !model[channel].closes_now()) begin
-              plan.in.missing = 1'b1;
-              drop_aim_holds++;
-            end
-          end
-          BreakMissing: begin
-            if (low >= drop_target[index] && drop_left[index] > 0) begin
-              plan.in.missing = 1'b1;
-              drop_left[index]--;
-            end
-          end
-          BreakFar: begin
-            if (low >= drop_target[index] && drop_left[index] > 0) begin
+    case (rule_step[index])
+      StepSpeech, StepBurst: value += rule_speech[index] * gauss();
+      StepTalk, StepTail: plan.in.far = 1'b1;
+      StepSilence: value = 0.0;
+
+      // Put a sample about 40 times the background's rms on the first far-quiet sample after the
+      // seed, so that it sets held. The background 20 dB up then keeps ps above 2*bg.
+      StepWait: begin
+        if (index != BoundaryIndex && !model[channel].fresh &&
+            model[channel].seen == SeedSamples && model[channel].quiet + 1 >= taps) begin
+          value = 40.0 * rule_level[index];
+          rule_impulse[index] = 1'b1;
+        end
+      end
+
+      // Hold the stale count with far-end activity and then missing samples
+      StepRise: begin
+        if (stale_hold_left[index] > 0) begin
+          if (stale_hold_far[index]) plan.in.far = 1'b1;
+          else plan.in.missing = 1'b1;
+          stale_hold_left[index]--;
+        end
+      end
+
+      StepRun: begin
+        case (run_break)
+          // Far-end activity, then missing samples, then the run held at 510 until the record that
+          // closes the channel's block
+          BreakHold: begin
+            if (low >= run_hold_at && run_hold_left > 0) begin
               plan.in.far = 1'b1;
-              drop_left[index]--;
+              run_hold_left--;
+            end else if (low >= run_missing_at && run_missing_left > 0) begin
+              plan.in.missing = 1'b1;
+              run_missing_left--;
+            end else if (low == run_of(index) - 1 && !model[channel].closes_now()) begin
+              plan.in.missing = 1'b1;
+              aim_holds++;
             end
           end
-          BreakRestart: if (low >= drop_target[index]) drop_restart[index] = 1'b1;
-          BreakNone: ;
+          // A burst 10 dB above the speech, then the run held at 511 so that the close lands on
+          // the first seed sample
+          BreakSpeech: begin
+            if (low >= run_hold_at && run_hold_left > 0) begin
+              value += 3.0 * rule_speech[index] * gauss();
+              run_hold_left--;
+              run_burst = 1'b1;
+            end else if (low == run_of(index) && !model[channel].closes_now()) begin
+              plan.in.missing = 1'b1;
+              aim_holds++;
+            end
+          end
+          BreakRestart: if (low >= run_hold_at) rule_restart[index] = 1'b1;
           default: ;
         endcase
       end
@@ -1255,350 +1616,562 @@ module mh_nlp_tb #(
     return plan;
   endfunction
 
-  // Tell what a drop sample was below, from ps after the record and bg and Bf before it. The
-  // model must count exactly the drop samples that this reading finds.
-  function automatic void drop_source(int index, plan_t plan, int low_before, int seen_before,
-                                      longint unsigned bg_before, longint unsigned fit_before);
+  // Follow each held run, in which no sample qualifies and bg stays put until ps is within 3 dB
+  function automatic void watch_held(int index, plan_t plan, background_t prior,
+                                     mh_ref_nlp_out_t out);
     int channel;
-    int taps;
-    int kind;
-    bit far_quiet;
-    bit below_bg;
-    bit below_fit;
-    bit expected_drop;
-    bit model_drop;
-    longint unsigned scaled;
-    channel = drop_channel[index];
-    taps = plan.in.wideband ? MAX_TAPS : MAX_TAPS / 2;
-    far_quiet = !plan.in.missing && model[channel].quiet >= taps;
-    scaled = model[channel].ps << 3;
-    below_bg = scaled < bg_before;
-    below_fit = scaled < fit_before;
-    expected_drop = far_quiet && seen_before >= FreshQuiet && (below_bg || below_fit);
-    model_drop = model[channel].low == low_before + 1;
-    if (model_drop != expected_drop) begin
-      fail($sformatf(
-           "channel %0d: model low %0d after %0d, drop expected %0d (ps %0d, bg %0d, Bf << 11 %0d, seen %0d)",
-           channel, model[channel].low, low_before, expected_drop, model[channel].ps, bg_before,
-           fit_before, seen_before));
+    longint unsigned ps;
+    channel = rule_channel[index];
+    if (plan.in.missing || !out.far_quiet) return;
+    ps = model[channel].ps;
+    if (!prior.held && model[channel].held) begin
+      held_open[index] = 1'b1;
+      held_bg[index] = prior.bg;
+      holds_opened++;
+      if (out.qualified) fail($sformatf("channel %0d: the sample that set held qualified", channel));
+      if (ps <= 8 * prior.bg && !(prior.fit && prior.seen >= SettleSamples &&
+                                   (ps >> 14) > prior.fit_level))
+        fail($sformatf("channel %0d: held set by a sample %.2f dB above bg, below both bounds",
+                       channel, db_of(ps, prior.bg)));
+    end else if (held_open[index] && model[channel].held) begin
+      if (out.qualified) fail($sformatf("channel %0d: a held sample qualified", channel));
+      if (model[channel].bg != held_bg[index]) begin
+        fail($sformatf("channel %0d: bg moved from %0d to %0d over held samples", channel,
+                       held_bg[index], model[channel].bg));
+      end
+      if (ps <= 2 * held_bg[index] && ps <= 8 * held_bg[index] &&
+          !(prior.fit && prior.seen >= SettleSamples && (ps >> 14) > prior.fit_level))
+        fail($sformatf("channel %0d: still held with ps %.2f dB above bg", channel,
+                       db_of(ps, held_bg[index])));
+    end else if (held_open[index]) begin
+      held_open[index] = 1'b0;
+      if (prior.seen < SeedSamples) begin
+        holds_ended_by_seed++;
+      end else begin
+        holds_released++;
+        if (ps > 2 * held_bg[index]) begin
+          fail($sformatf("channel %0d: held released with ps %.2f dB above bg", channel,
+                         db_of(ps, held_bg[index])));
+        end
+      end
+      if (!out.qualified) fail($sformatf("channel %0d: the sample that released held did not qualify",
+                                         channel));
     end
-    if (!model_drop) return;
-
-    // Count the sample into its run
-    kind = (below_bg && below_fit) ? SourceBoth : below_bg ? SourceBg : SourceFit;
-    drop_samples_of[kind]++;
-    if (kind == SourceBg && fit_before != 0) drop_samples_bg_fitted++;
-    run_samples[index][kind]++;
-    if (fit_before == 0) run_unfitted[index] = 1'b1;
   endfunction
 
-  // Count the breaks from the model, then move the stage on
-  function automatic void drop_note(int index, int low_before, longint seeds_before,
-                                    longint closed_before, bit missing, bit far);
+  // Speech that a seed takes on the run channel, far-end talk, and the run after it
+  function automatic void note_run(int index, plan_t plan, background_t prior,
+                                   mh_ref_nlp_out_t out, longint seeds_before);
     int channel;
-    bit ended;
-    bit done;
-    bit settling;
-    channel = drop_channel[index];
-    ended   = model[channel].drop_seeds != seeds_before;
+    int kind;
+    bit seeded;
+    bit first_seed;
+    channel = rule_channel[index];
+    seeded = model[channel].drop_seeds != seeds_before;
+    first_seed = prior.low == run_of(index) && !plan.in.missing;
 
-    // Note a break in the middle of a run
-    if (missing && low_before > 0 && low_before < SeedRun - 1) begin
-      if (!drop_held_missing[index]) drop_broken[BreakMissing]++;
-      drop_held_missing[index] = 1'b1;
+    // Check the fit bound on the speech, which is waived in the settling samples and with no fit
+    if (rule_step[index] == StepSpeech && out.far_quiet && prior.seen >= SeedSamples) begin
+      if (rule_part == PartAboveFit && prior.seen < SettleSamples && !out.qualified)
+        fail($sformatf("channel %0d: speech held in the settling samples", channel));
+      if (rule_part == PartAboveFit && prior.seen >= SettleSamples && out.qualified)
+        fail($sformatf("channel %0d: speech %.1f dB above the fit qualified after the settling samples",
+                       channel, db_of(model[channel].ps, prior.fit_level << FitShift)));
+      if (rule_part == PartNoFit && !out.qualified)
+        fail($sformatf("channel %0d: speech held with no fit in effect", channel));
     end
-    if (far && low_before > 0 && low_before < SeedRun) begin
-      if (!drop_held_far[index]) drop_broken[BreakFar]++;
-      drop_held_far[index] = 1'b1;
-    end
+    if (rule_part == PartNoFit && !model[channel].fresh && model[channel].fit &&
+        rule_step[index] != StepIdle)
+      fail($sformatf("channel %0d: a fit is in effect after a restart with every refit skipped",
+                     channel));
+    if (rule_part == PartAboveFit && model[channel].fit_level != part_fit_level)
+      fail($sformatf("channel %0d: the fit changed with every refit skipped", channel));
 
-    // Note the end of the run
-    if (ended) begin
-      if (model[channel].low != SeedRun)
+    // Count the run samples by what they are below
+    if (record_drop[channel] && !plan.in.missing) begin
+      kind = (record_below_bg[channel] && record_below_fit[channel]) ? SourceBoth :
+          record_below_bg[channel] ? SourceBg : SourceFit;
+      run_samples[index][kind]++;
+      if (prior.fit_level == 0) run_unfitted[index] = 1'b1;
+      else run_fitted[index] = 1'b1;
+    end
+    if (prior.low > 0 && plan.in.missing) run_held_missing = 1'b1;
+    if (prior.low > 0 && !plan.in.missing && !out.far_quiet) run_held_far = 1'b1;
+    if (rule_step[index] == StepRun && run_burst && prior.low > 0 && out.far_quiet &&
+        model[channel].low == 0)
+      runs_broken_by_speech++;
+
+    // End the run
+    if (seeded) begin
+      if (model[channel].low != run_of(index))
         fail($sformatf("channel %0d: model started a seed with low at %0d", channel,
                        model[channel].low));
-      if (drop_held_missing[index]) drop_seeds_through[BreakMissing]++;
-      if (drop_held_far[index]) drop_seeds_through[BreakFar]++;
-      if (model[channel].closed_frame != closed_before) drop_broken[BreakAim]++;
-      drop_end_run(index, 1'b1);
-      drop_clear(index);
+      if (run_held_far) seeds_through_far++;
+      if (run_held_missing) seeds_through_missing++;
+      if (out.closed) closes_on_run_end++;
+      end_run(index, 1'b1);
     end else if (!model[channel].fresh && model[channel].low == 0) begin
-      drop_end_run(index, 1'b0);
-      drop_clear(index);
+      end_run(index, 1'b0);
     end
-    if (low_before == SeedRun && !missing && model[channel].seeded &&
-        model[channel].closed_frame != closed_before)
-      drop_broken[BreakAimSeed]++;
+    if (first_seed && out.closed) closes_on_first_seed++;
+    if (seeded || first_seed || model[channel].low == 0) begin
+      run_held_far = 1'b0;
+      run_held_missing = 1'b0;
+    end
 
-    // Move the stage on
-    settling = model[channel].fresh || model[channel].seen < SettleRun;
-    if (drop_stage[index] != StageQuiet && drop_left[index] > 0 &&
-        !(drop_stage[index] == StageSpeech && settling))
-      drop_left[index]--;
-    case (drop_stage[index])
-      StageSpeech: begin
-        if (drop_left[index] == 0 && drop_hold_speech) begin
-          drop_stage[index] = StageHold;
-        end else if (drop_left[index] == 0) begin
-          drop_stage[index] = StageTalk;
-          drop_left[index]  = draw_range(drop_talk_min, drop_talk_max);
+    // Move the step on
+    case (rule_step[index])
+      StepSpeech: begin
+        if (settled(channel) && rule_left[index] > 0) rule_left[index]--;
+        if (settled(channel) && rule_left[index] == 0) begin
+          if (rule_part == PartBreaks && run_cycle == 3) begin
+            if (model[channel].fit && (model[channel].fit_level << FitShift) * 4 >= model[channel].bg)
+              rule_done[index] = 1'b1;
+          end else begin
+            rule_step[index] = StepTalk;
+            rule_left[index] = (rule_part == PartBelowFit) ? draw_range(1, 20) : draw_range(10, 40);
+          end
         end
       end
-      StageTalk: begin
-        if (drop_left[index] == 0) begin
-          drop_stage[index] = StageQuiet;
-          drop_break[index] = drop_plain ? BreakNone : drop_next_break;
-          if (!drop_plain) drop_next_break = (drop_next_break + 1) % BreakKinds;
-          drop_runs[index]++;
-          drop_target[index] = draw_range(20, 400);
-          drop_left[index] = (drop_break[index] == BreakMissing) ?
-              draw_range(1, 6) : (drop_break[index] == BreakFar) ? draw_range(1, 40) : 0;
+      StepTalk: begin
+        if (--rule_left[index] == 0) begin
+          if (rule_part == PartBreaks) start_run(index, run_cycle + 1);
+          else start_run(index, BreakNone);
         end
       end
-      StageQuiet: begin
-        done = (drop_break[index] == BreakAimSeed) ? low_before == SeedRun && !missing : ended;
-        if (done && drop_hold_seed) begin
-          drop_stage[index] = StageHold;
-        end else if (done && chance(500)) begin
-          drop_speak(index);
-        end else if (done) begin
-          drop_stage[index] = StageAfter;
-          drop_left[index]  = draw_range(150, 300);
+      StepRun: begin
+        if (run_break == BreakRestart && rule_restart[index]) begin
+          runs_restarted++;
+          run_cycle++;
+          start_speech(index, 40, 160);
+        end else if (run_break == BreakSpeech ? first_seed : seeded) begin
+          if (rule_part != PartBreaks) begin
+            rule_done[index] = 1'b1;
+            rule_step[index] = StepIdle;
+          end else if (run_cycle == 0) begin
+            run_cycle++;
+            start_speech(index, 40, 160);
+          end else begin
+            run_cycle++;
+            rule_step[index] = StepAfter;
+            rule_left[index] = draw_range(150, 300);
+          end
         end
       end
-      StageAfter: begin
-        if (drop_left[index] == 0) begin
-          drop_stage[index] = StageTail;
-          drop_left[index]  = draw_range(40, 120);
+      StepAfter: begin
+        if (--rule_left[index] == 0) begin
+          rule_step[index] = StepTail;
+          rule_left[index] = draw_range(40, 120);
         end
       end
-      // Speak into the seed that the silence starts
-      StageSilence: begin
-        if (ended || model[channel].seen == 0) drop_speak(index);
+      StepTail: begin
+        if (--rule_left[index] == 0) begin
+          rule_restart[index] = 1'b1;
+          start_speech(index, 40, 160);
+        end
       end
-      StageSettle, StageHold: ;
-      default: begin
-        if (drop_left[index] == 0 && drop_hold_tail) drop_stage[index] = StageHold;
-        else if (drop_left[index] == 0) drop_restart[index] = 1'b1;
+      StepSilence: begin
+        if (out.far_quiet && model[channel].seen == 0) start_speech(index, 40, 160);
       end
+      StepIdle: begin
+        if (rule_part == PartFitBackground && !rule_done[index]) begin
+          if (!settled(channel)) settled_installs = model[channel].installs;
+          else if (model[channel].installs >= settled_installs + 2) rule_done[index] = 1'b1;
+        end
+      end
+      default: ;
     endcase
   endfunction
 
-  task automatic drop_offer(int index, bit subframe);
-    plan_t plan;
+  // Stale channels, with a background that rises by 20 dB right after the seed
+  function automatic void note_stale(int index, plan_t plan, background_t prior,
+                                     mh_ref_nlp_out_t out, longint seeds_before);
     int channel;
-    int low_before;
-    int seen_before;
-    longint unsigned bg_before;
-    longint unsigned fit_before;
-    longint seeds_before;
-    longint closed_before;
-    channel = drop_channel[index];
+    int limit;
+    channel = rule_channel[index];
+    limit = limit_of(index);
+    case (rule_step[index])
+      StepWait: begin
+        if (rule_impulse[index]) begin
+          if (out.qualified) fail($sformatf("channel %0d: the sample 40 times the background qualified",
+                                            channel));
+          rule_step[index] = StepRise;
+          rule_gain[index] = 10.0;
+          stale_count[index] = 1;
+          stale_bg[index] = prior.bg;
+          stale_holds_due[index] = 2;
+        end
+      end
+      StepRise: begin
+        if (plan.in.missing) begin
+          stale_missing_records[index]++;
+        end else if (!out.far_quiet) begin
+          stale_far_records[index]++;
+        end else begin
+          stale_count[index]++;
+          if (out.qualified)
+            fail($sformatf("channel %0d: a sample qualified %0d samples into a stale run", channel,
+                           stale_count[index]));
+          if (model[channel].bg != stale_bg[index])
+            fail($sformatf("channel %0d: bg moved from %0d to %0d in a stale run", channel,
+                           stale_bg[index], model[channel].bg));
+        end
 
-    // Take the state that the record starts from, which is zero on a restart
-    low_before = 0;
-    seen_before = 0;
-    bg_before = 0;
-    fit_before = 0;
-    if (!model[channel].fresh) begin
-      low_before = model[channel].low;
-      seen_before = model[channel].seen;
-      bg_before = model[channel].bg;
-      fit_before = longint'(model[channel].fit_level) << FitShift;
+        // Lay far-end activity over the first third and missing samples over the second
+        if (stale_hold_left[index] == 0 && stale_holds_due[index] > 0 &&
+            stale_count[index] >= (3 - stale_holds_due[index]) * limit / 3 - 100) begin
+          stale_hold_far[index] = stale_holds_due[index] == 2;
+          stale_hold_left[index] = stale_hold_far[index] ? draw_range(5, 40) : draw_range(1, 6);
+          stale_holds_due[index]--;
+        end
+
+        // The seed starts on exactly the far-quiet sample that brings the count to its limit
+        if (out.far_quiet && !plan.in.missing) begin
+          if (stale_count[index] == limit) begin
+            if (model[channel].seen != 0 || model[channel].stale_seeds != seeds_before + 1)
+              fail($sformatf("channel %0d: no seed after %0d far-quiet samples with none qualifying",
+                             channel, limit));
+            stale_seeded[index] = 1'b1;
+            rule_step[index] = StepAfter;
+            rule_left[index] = draw_range(150, 300);
+          end else if (model[channel].seen == 0) begin
+            fail($sformatf("channel %0d: seed after %0d of %0d far-quiet samples with none qualifying",
+                           channel, stale_count[index], limit));
+            rule_step[index] = StepAfter;
+            rule_left[index] = draw_range(150, 300);
+          end
+        end
+      end
+      StepAfter: begin
+        if (plan.subframe == 1'b0 && --rule_left[index] == 0) begin
+          rule_step[index] = StepTail;
+          rule_left[index] = draw_range(40, 120);
+        end
+      end
+      StepTail: begin
+        if (plan.subframe == 1'b0 && --rule_left[index] == 0) begin
+          rule_step[index] = StepIdle;
+          rule_done[index] = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Boundary channel, with the end of the trial samples, a run 9 dB down and bursts of speech
+  function automatic void note_boundary(int index, plan_t plan, background_t prior,
+                                        mh_ref_nlp_out_t out, longint seeds_before);
+    int channel;
+    longint unsigned level;
+    real down;
+    bit below;
+    channel = rule_channel[index];
+    level = (prior.bg > (prior.fit_level << FitShift)) ? prior.bg :
+        prior.fit_level << FitShift;
+    down = -db_of(model[channel].ps, level);
+
+    // Count a sample in the run 3 dB down on trial samples and 9 dB down after them
+    if ((rule_step[index] == StepDip || rule_step[index] == StepDeep) && out.far_quiet &&
+        prior.seen >= SeedSamples) begin
+      if (prior.seen < TrialSamples) below = 2 * model[channel].ps < level;
+      else below = 8 * model[channel].ps < level;
+      if (model[channel].low != (below ? prior.low + 1 : 0))
+        fail($sformatf("channel %0d: a sample %.2f dB down at seen %0d took low from %0d to %0d",
+                       channel, down, prior.seen, prior.low, model[channel].low));
     end
-    seeds_before = model[channel].drop_seeds;
-    closed_before = model[channel].closed_frame;
 
-    plan = drop_record(index, subframe);
-    offer(plan, 8);
-    drop_source(index, plan, low_before, seen_before, bg_before, fit_before);
-    drop_note(index, low_before, seeds_before, closed_before, plan.in.missing, plan.in.far);
+    // Take the last trial sample and the first one after it 3 to 9 dB down
+    if (rule_step[index] == StepDip && out.far_quiet) begin
+      if (prior.seen == TrialSamples - 1) begin
+        boundary_trial_seen = 1'b1;
+        if (model[channel].low != prior.low + 1)
+          fail($sformatf("channel %0d: the last trial sample, %.2f dB down, did not count in the run",
+                         channel, down));
+        if (down < 3.0 || down > 9.0)
+          fail($sformatf("channel %0d: the last trial sample is %.2f dB down, outside 3 to 9 dB",
+                         channel, down));
+      end
+      if (prior.seen == TrialSamples && !boundary_after_seen) begin
+        boundary_after_seen = 1'b1;
+        if (model[channel].low != 0)
+          fail($sformatf("channel %0d: the first sample after the trial samples, %.2f dB down, counted in the run",
+                         channel, down));
+        if (down < 3.0 || down > 9.0)
+          fail($sformatf("channel %0d: the first sample after the trial samples is %.2f dB down, outside 3 to 9 dB",
+                         channel, down));
+      end
+      if (prior.seen == TrialSamples) begin
+        saturated_records++;
+        if (model[channel].seen != TrialSamples)
+          fail($sformatf("channel %0d: seen left %0d with no seed start", channel, TrialSamples));
+      end
+    end
+
+    case (rule_step[index])
+      StepWait: begin
+        if (!model[channel].fresh && model[channel].seen >= TrialSamples - 150) begin
+          rule_step[index] = StepDip;
+          rule_gain[index] = 10.0 ** (-7.0 / 20.0);
+          rule_left[index] = 300;
+        end
+      end
+      StepDip: begin
+        if (model[channel].seen == TrialSamples && plan.subframe == 1'b0) rule_left[index]--;
+        if (model[channel].seen < TrialSamples - 150 && !model[channel].fresh) begin
+          fail($sformatf("channel %0d: seed started in the dip at the end of the trial samples",
+                         channel));
+          rule_step[index] = StepDeep;
+        end
+        if (rule_left[index] == 0) begin
+          rule_step[index] = StepDeep;
+          rule_gain[index] = 10.0 ** (-35.0 / 20.0);
+        end
+      end
+      StepDeep: begin
+        if (model[channel].drop_seeds != seeds_before) begin
+          if (prior.seen != TrialSamples)
+            fail($sformatf("channel %0d: the run after the 30 dB fall ended with seen at %0d",
+                           channel, prior.seen));
+          rule_step[index] = StepSettle;
+        end
+      end
+      StepSettle: begin
+        if (settled(channel)) begin
+          rule_step[index] = StepPause;
+          rule_left[index] = draw_range(170, 260);
+          rule_speech[index] = 10.0 * rule_level[index] * rule_gain[index];
+          bursts_left = Bursts;
+        end
+      end
+      StepPause: begin
+        if (plan.subframe == 1'b0 && rule_left[index] > 0) rule_left[index]--;
+        if (rule_left[index] == 0 && bursts_left == 0) begin
+          rule_step[index] = StepTail;
+          rule_left[index] = draw_range(40, 120);
+        end else if (rule_left[index] == 0 && settled(channel)) begin
+          rule_step[index] = StepBurst;
+          rule_left[index] = draw_range(20, 60);
+          bursts_left--;
+        end
+      end
+      StepBurst: begin
+        if (plan.subframe == 1'b0 && --rule_left[index] == 0) begin
+          rule_step[index] = StepPause;
+          rule_left[index] = draw_range(170, 260);
+        end
+      end
+      StepTail: begin
+        if (plan.subframe == 1'b0 && --rule_left[index] == 0) begin
+          rule_step[index] = StepIdle;
+          rule_done[index] = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  task automatic rule_offer(int index, bit subframe);
+    plan_t plan;
+    background_t prior;
+    longint seeds_before;
+    int channel;
+    channel = rule_channel[index];
+    prior = background_of(channel);
+    plan = rule_record(index, subframe);
+    seeds_before = (index == RunIndex || index == BoundaryIndex) ? model[channel].drop_seeds :
+        model[channel].stale_seeds;
+    offer(plan, 2);
+    rule_records++;
+    watch_held(index, plan, prior, record_out[channel]);
+    case (index)
+      RunIndex: note_run(index, plan, prior, record_out[channel], seeds_before);
+      BoundaryIndex: note_boundary(index, plan, prior, record_out[channel], seeds_before);
+      default: note_stale(index, plan, prior, record_out[channel], seeds_before);
+    endcase
   endtask
+
+  // Start a part with its NLP_BACKGROUND and the first step of the run channel
+  function automatic void start_part(int part);
+    int channel;
+    channel = rule_channel[RunIndex];
+    rule_part = part;
+    rule_done[RunIndex] = 1'b0;
+    case (part)
+      // Restart into speech with the fit of earlier speech in effect and every refit skipped
+      PartNoFit: begin
+        if (!model[channel].fit || model[channel].fit_level == 0)
+          fail($sformatf("channel %0d: no fit of the speech in effect before the restart", channel));
+        next_back = 32'hFFFF_0008;
+        rule_restart[RunIndex] = 1'b1;
+        start_speech(RunIndex, 40, 160);
+      end
+      // Restart on the background alone until its fit is in effect. SMOOTH 12 leaves the shift of
+      // the trial samples after the settling samples below SMOOTH.
+      PartFitBackground: begin
+        next_back = 32'h0040_000C;
+        rule_restart[RunIndex] = 1'b1;
+        rule_step[RunIndex] = StepIdle;
+        settled_installs = 0;
+      end
+      // Keep that fit with every refit skipped, then silence, speech in the seed it starts and
+      // a run below bg alone
+      PartAboveFit: begin
+        next_back = 32'hFFFF_0008;
+        rule_step[RunIndex] = StepSilence;
+        capture_fit = 1'b1;
+      end
+      // SMOOTH 0 lets bg follow ps exactly, so that only the fit of the speech is above the run
+      PartBelowFit: begin
+        next_back = 32'h0040_0000;
+        rule_restart[RunIndex] = 1'b1;
+        start_speech(RunIndex, 40, 160);
+      end
+      default: begin
+        next_back = 32'h0040_0008;
+        rule_step[RunIndex] = StepIdle;
+        rule_done[RunIndex] = 1'b1;
+      end
+    endcase
+    $display("[%0d] background rules: part %0d from frame %0d of the phase, NLP_BACKGROUND 0x%08h",
+             cycle, part, rule_frames, next_back);
+  endfunction
 
   // One frame: restarts asked for, the strobe, then both rounds
-  task automatic drop_frame();
+  task automatic rule_frame();
     bit [31:0] restart;
+    bit active[RuleChannels];
     int channel;
     restart = 32'h0;
-    for (int i = 0; i < DropChannels; i++) begin
-      if (!drop_restart[i]) continue;
-      channel = drop_channel[i];
-      if (!model[channel].fresh && model[channel].low > 0 && model[channel].low < SeedRun)
-        drop_broken[BreakRestart]++;
+    for (int i = 0; i < RuleChannels; i++) begin
+      if (!rule_restart[i]) continue;
+      channel = rule_channel[i];
       restart[channel] = 1'b1;
-      drop_restart[i]  = 1'b0;
-      drop_end_run(i, 1'b0);
-      drop_clear(i);
-      drop_speak(i);
-      drop_stage[i] = drop_restart_stage;
+      rule_restart[i] = 1'b0;
+      end_run(i, 1'b0);
+      held_open[i] = 1'b0;
     end
-    strobe(restart, next_enable, next_gate, next_ramp, next_back, next_cng, draw_range(0, 40));
-    repeat (draw_range(0, 4)) tick();
-    for (int i = 0; i < DropChannels; i++) drop_offer(i, 1'b0);
-    for (int i = 0; i < DropChannels; i++) if (wideband[drop_channel[i]]) drop_offer(i, 1'b1);
+    strobe(restart, next_enable, next_gate, next_ramp, next_back, next_cng, draw_range(0, 8));
+
+    // Take the fit that the part keeps once its first strobe has stored any fit still held
+    if (capture_fit) begin
+      channel = rule_channel[RunIndex];
+      capture_fit = 1'b0;
+      part_fit_level = model[channel].fit_level;
+      if (!model[channel].fit || (part_fit_level << FitShift) > 4 * model[channel].bg ||
+          4 * (part_fit_level << FitShift) < model[channel].bg)
+        fail($sformatf("channel %0d: no fit of the background in effect (Bf << 11 %0d, bg %0d)",
+                       channel, part_fit_level << FitShift, model[channel].bg));
+    end
+
+    // Leave a channel that has done its part without records, to save time while the stale
+    // runs go on
+    repeat (draw_range(0, 2)) tick();
+    for (int i = 0; i < RuleChannels; i++) begin
+      active[i] = !rule_done[i] || (i == RunIndex && rule_part != PartFinish);
+      if (active[i]) rule_offer(i, 1'b0);
+    end
+    for (int i = 0; i < RuleChannels; i++)
+      if (active[i] && wideband[rule_channel[i]]) rule_offer(i, 1'b1);
+    rule_frames++;
+    if (rule_done[RunIndex] && rule_part < PartFinish) start_part(rule_part + 1);
   endtask
 
-  function automatic string drop_kinds();
+  function automatic bit rules_done();
+    if (rule_part != PartFinish) return 1'b0;
+    for (int i = 0; i < RuleChannels; i++) if (!rule_done[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic string run_kinds();
     return $sformatf(
         "runs below bg alone %0d (%0d seeded), below Bf << 11 alone %0d (%0d seeded), mixed %0d (%0d seeded)",
-        drop_runs_of[SourceBg], drop_seeds_of[SourceBg], drop_runs_of[SourceFit],
-        drop_seeds_of[SourceFit], drop_runs_of[SourceBoth], drop_seeds_of[SourceBoth]);
+        runs_of[SourceBg], seeds_of[SourceBg], runs_of[SourceFit], seeds_of[SourceFit],
+        runs_of[SourceBoth], seeds_of[SourceBoth]);
   endfunction
 
-  task automatic drop_part(string label, int count);
-    for (int f = 0; f < count; f++) begin
-      drop_frame();
-      if ((f + 1) % 400 == 0) progress(label);
-    end
-    progress(label);
-    $display("[%0d] %s: %s", cycle, label, drop_kinds());
-  endtask
-
-  // Run frames until every drop channel holds
-  task automatic drop_until_held(string label);
-    bit held;
-    int count;
-    held = 1'b0;
-    for (count = 0; count < HoldLimit && !held; count++) begin
-      drop_frame();
-      held = 1'b1;
-      for (int i = 0; i < DropChannels; i++) if (drop_stage[i] != StageHold) held = 1'b0;
-    end
-    if (!held) fail($sformatf("%s: a drop channel did not reach its hold in %0d frames", label,
-                              HoldLimit));
-    progress($sformatf("%s, %0d frames", label, count));
-    $display("[%0d] %s: %s", cycle, label, drop_kinds());
-  endtask
-
-  // Move every drop channel from its hold on to the background before far-end talk
-  function automatic void drop_release();
-    for (int i = 0; i < DropChannels; i++) begin
-      drop_stage[i] = StageAfter;
-      drop_left[i]  = draw_range(150, 300);
-    end
-  endfunction
-
-  task automatic phase_drops();
+  task automatic phase_rules();
     bit [31:0] restart;
     int channel;
 
-    // Take every other channel off the bus, and restart the drop channels
+    // Take every other channel off the bus, and restart the rule channels
     restart = 32'h0;
     next_enable = 32'h0;
     for (int c = 0; c < NUM_CHANNELS; c++) enabled[c] = 1'b0;
-    drop_seeds_start = 0;
-    for (int i = 0; i < DropChannels; i++) begin
-      channel = (NUM_CHANNELS > DropChannels) ? (i * NUM_CHANNELS) / DropChannels + 3 : i;
-      drop_channel[i] = channel;
+    for (int i = 0; i < RuleChannels; i++) begin
+      channel = (NUM_CHANNELS > RuleChannels) ? (i * NUM_CHANNELS) / RuleChannels + 3 : i;
+      rule_channel[i] = channel;
       enabled[channel] = 1'b1;
-      wideband[channel] = (i >= DropChannels / 2);
+      wideband[channel] = (i >= RuleChannels / 2);
       disabled[channel] = 1'b0;
       nlp_off[channel] = 1'b0;
-      back_kind[channel] = chance(500) ? BackColoured : BackWhite;
-      back_level[channel] = 10.0 ** (real'(draw_range(100, 200)) / 100.0);
-      back_state[channel][0] = 0.0;
-      back_state[channel][1] = 0.0;
-      drop_speech[i] = real'(draw_range(1500, 5000));
-      drop_speak(i);
-      drop_runs[i] = 0;
-      drop_restart[i] = 1'b0;
-      drop_clear(i);
-      for (int s = 0; s < Sources; s++) run_samples[i][s] = 0;
-      run_unfitted[i] = 1'b0;
-      drop_seeds_start += model[channel].drop_seeds;
+      rule_gain[i] = 1.0;
+      rule_restart[i] = 1'b0;
+      rule_done[i] = 1'b0;
+      rule_step[i] = StepWait;
+      rule_left[i] = 0;
+      held_open[i] = 1'b0;
+      stale_count[i] = 0;
+      stale_hold_left[i] = 0;
+      stale_holds_due[i] = 0;
+      stale_far_records[i] = 0;
+      stale_missing_records[i] = 0;
+      stale_seeded[i] = 1'b0;
+      clear_run(i);
       restart[channel] = 1'b1;
       next_enable[channel] = 1'b1;
     end
-    foreach (drop_broken[k]) drop_broken[k] = 0;
-    foreach (drop_seeds_through[k]) drop_seeds_through[k] = 0;
-    foreach (drop_samples_of[k]) drop_samples_of[k] = 0;
-    foreach (drop_runs_of[k]) drop_runs_of[k] = 0;
-    foreach (drop_seeds_of[k]) drop_seeds_of[k] = 0;
-    drop_seeds_bg_fitted = 0;
-    drop_samples_bg_fitted = 0;
-    drop_aim_holds = 0;
-    drop_next_break = 0;
+    rule_level[RunIndex] = 10.0 ** (real'(draw_range(100, 130)) / 100.0);
+    rule_speech[RunIndex] = real'(draw_range(3000, 5000));
+    rule_level[StaleNarrowIndex] = real'(draw_range(100, 300));
+    rule_level[StaleWideIndex] = real'(draw_range(100, 300));
+    rule_level[BoundaryIndex] = real'(draw_range(300, 1000));
+    for (int i = 0; i < Sources; i++) begin
+      runs_of[i] = 0;
+      seeds_of[i] = 0;
+    end
+    seeds_bg_fitted = 0;
+    seeds_bg_unfitted = 0;
+    seeds_through_far = 0;
+    seeds_through_missing = 0;
+    runs_restarted = 0;
+    runs_broken_by_speech = 0;
+    closes_on_run_end = 0;
+    closes_on_first_seed = 0;
+    aim_holds = 0;
+    holds_opened = 0;
+    holds_released = 0;
+    holds_ended_by_seed = 0;
+    bursts_left = 0;
+    boundary_trial_seen = 1'b0;
+    boundary_after_seen = 1'b0;
+    saturated_records = 0;
+    capture_fit = 1'b0;
+    rule_frames = 0;
+    rule_records = 0;
+    run_cycle = 0;
+    run_burst = 1'b0;
+    start_speech(RunIndex, 40, 160);
 
-    // Use the reset settings with a fast attack, so that gated records play the fitted noise.
-    // SMOOTH 0 lets bg follow ps exactly, so that only the level of the fit starts a run. Far-end
-    // talk is kept short, because bg holds over it while ps falls, and a long talk would put the
-    // first far-quiet samples below bg as well.
+    // Use the reset settings with a fast attack, so that gated records play the fitted noise,
+    // and quick results, because the stale runs need 4 s of far-quiet samples
     next_gate = 32'h0400_1200;
     next_ramp = 32'h0800_4000;
-    next_back = 32'h0040_0000;
-    drop_talk_min = 10;
-    drop_talk_max = 40;
-    drop_restart_stage = StageSpeech;
-    drop_plain = 1'b0;
-    drop_hold_speech = 1'b0;
-    drop_hold_seed = 1'b0;
-    drop_hold_tail = 1'b0;
+    next_back = 32'h0040_0008;
+    result_budget = RuleResultBudget;
+    rule_part = PartBreaks;
     strobe(restart, next_enable, next_gate, next_ramp, next_back, next_cng, 0);
-    drop_part("drop runs below the fit", BelowFitFrames);
-
-    // Restart the channels on their background alone, so that each installs a fit at its level
-    next_back = 32'h0040_0008;
-    drop_talk_min = 30;
-    drop_talk_max = 100;
-    drop_restart_stage = StageSettle;
-    for (int i = 0; i < DropChannels; i++) drop_restart[i] = 1'b1;
-    drop_part("fits of the background", SettleFrames);
-    for (int i = 0; i < DropChannels; i++) begin
-      if (!model[drop_channel[i]].fit || model[drop_channel[i]].fit_level == 0)
-        fail($sformatf("channel %0d: no fit of its background in effect", drop_channel[i]));
+    while (!rules_done() && rule_frames < RuleFrameLimit) begin
+      rule_frame();
+      if (rule_frames % 1000 == 0) progress($sformatf("background rules, part %0d", rule_part));
     end
-
-    // Skip every refit, so that the fit stays at the background level. A silence starts a run
-    // that seeds again, speech in the seed raises bg, and the background after it is below bg
-    // alone. Each channel holds after that run.
-    next_back = 32'hFFFF_0008;
-    drop_plain = 1'b1;
-    drop_hold_seed = 1'b1;
-    for (int i = 0; i < DropChannels; i++) drop_stage[i] = StageSilence;
-    drop_until_held("drop runs above the fit");
-
-    // Refit again without a restart, so that the fits take bg and the seed of that run, and
-    // play them in gated far-end talk. Only a fit carries bg and the seeds to Sout.
-    next_back = 32'h0040_0008;
-    drop_hold_seed = 1'b0;
-    drop_hold_tail = 1'b1;
-    drop_release();
-    drop_until_held("fits after the runs above the fit");
-
-    // Restart into speech, so that a fit at the speech level is in effect when the channels are
-    // restarted again. A Bf kept over that restart would start runs that bg alone does not.
-    drop_restart_stage = StageSpeech;
-    drop_hold_tail = 1'b0;
-    drop_hold_speech = 1'b1;
-    for (int i = 0; i < DropChannels; i++) drop_restart[i] = 1'b1;
-    drop_until_held("fits of speech");
-    for (int i = 0; i < DropChannels; i++) begin
-      if (!model[drop_channel[i]].fit || model[drop_channel[i]].fit_level == 0)
-        fail($sformatf("channel %0d: no fit of the speech in effect", drop_channel[i]));
-    end
-
-    // Restart with every refit skipped, so that no fit is in effect and only bg starts a run
-    next_back = 32'hFFFF_0008;
-    drop_hold_speech = 1'b0;
-    drop_hold_seed = 1'b1;
-    for (int i = 0; i < DropChannels; i++) drop_restart[i] = 1'b1;
-    drop_until_held("drop runs with no fit");
-
-    // Return to the reset settings without a restart and run every kind of break
-    next_back = 32'h0040_0008;
-    drop_plain = 1'b0;
-    drop_hold_seed = 1'b0;
-    drop_release();
-    drop_part("drop runs", DropFrames);
+    result_budget = ResultBudget;
+    if (!rules_done())
+      fail($sformatf("background rules: part %0d and channels %0d%0d%0d%0d not done in %0d frames",
+                     rule_part, rule_done[0], rule_done[1], rule_done[2], rule_done[3],
+                     RuleFrameLimit));
+    progress($sformatf("background rules, %0d frames", rule_frames));
+    $display("[%0d] background rules: %s", cycle, run_kinds());
   endtask
-
-  // Drop seeds of the drop channels since the phase began
-  function automatic longint drop_seeds_now();
-    longint total;
-    total = -drop_seeds_start;
-    for (int i = 0; i < DropChannels; i++) total += model[drop_channel[i]].drop_seeds;
-    return total;
-  endfunction
 
   task automatic run_nlp();
     int scale;
@@ -1645,22 +2218,23 @@ module mh_nlp_tb #(
     next_back = 32'h0040_0008;
     phase_traffic("default settings again", 100 * scale, 8, 0);
 
-    // A background on channel 0 and then silence, so that a block with R[0] = 0 is refit from the
-    // average. At this level a full-scale sample late in the background keeps ps above 8*bg for
-    // under 100 samples, which leaves the silence room for a whole qualifying block. The
-    // background lasts past the 1,023 settling samples after the restart, because a block that
-    // holds one starts the average again.
+    // A white background on channel 0 and then silence, so that a block with R[0] = 0 is refit
+    // from the average. The dips of a coloured one would start trial runs, and the seed of each
+    // starts the average again. At this level a full-scale sample stays within 9 dB of bg, so it
+    // holds no samples and every block of the background can start the average. The background
+    // lasts past the 1,023 settling samples after the restart, because a block that holds one
+    // starts the average again.
     toggle_permille = 0;
     enabled[0] = 1'b1;
     disabled[0] = 1'b0;
-    back_kind[0] = BackColoured;
-    back_level[0] = 1000.0;
+    back_kind[0] = BackWhite;
+    back_level[0] = 3000.0;
     talk[0] = TalkQuiet;
     talk_left[0] = 1500;
 
     // Restart channel 0 at an extra strobe, so that bg is seeded from the new background. An old
-    // bg far below it, with seen saturated, would only creep up by 1/4096 per sample and no
-    // sample of either phase would qualify.
+    // bg far below it would hold every sample until the stale limit, so that no sample of either
+    // phase would qualify.
     strobe(32'h1, next_enable, next_gate, next_ramp, next_back, next_cng, 0);
     phase_traffic("background before silence", 1200, 8, 0);
     back_kind[0] = BackSilent;
@@ -1680,8 +2254,8 @@ module mh_nlp_tb #(
     phase_traffic("zero steps and qualifying edges", 150 * scale, 8, 0);
     qualify_edges = 1'b0;
 
-    // Speech, far-end talk and drops of ps on a few channels, with each kind of break in a run
-    phase_drops();
+    // Speech, far-end talk, runs, held samples and stale runs on four channels
+    phase_rules();
 
     // Drain
     strobe(32'h0, next_enable, next_gate, next_ramp, next_back, next_cng, 0);
@@ -1700,7 +2274,7 @@ module mh_nlp_tb #(
              refit_outcomes[FitAccepted]);
     $display("averages: %0d started, %0d folds, %0d refits of R[0] = 0 from the average, %0d restarts of a channel with one",
              refit_starts, refit_folds, refit_average_only, shaped_restarts);
-    $display("%s", seed_figures());
+    $display("%s", seed_figures(0, NUM_CHANNELS));
     $display("reciprocals %0d (%0d stalled cycles), restarts %0d, resets %0d, frames %0d",
              recip_requests, recip_stalled, restarts, resets, frames);
     $display("longest rec_taken to Sout %0d cycles, longest refit alone %0d cycles after its record",
@@ -1721,34 +2295,49 @@ module mh_nlp_tb #(
     if (shaped_restarts == 0) fail("no channel with an average was restarted");
     if (recip_requests == 0) fail("the reciprocal port was never used");
     if (refits_alone == 0) fail("no refit ended with no record after it");
-    $display("drop runs: %0d seeds started by a drop, %0d runs with a missing sample (%0d of them seeded), %0d with far-end activity (%0d seeded), %0d restarted",
-             drop_seeds_now(), drop_broken[BreakMissing], drop_seeds_through[BreakMissing],
-             drop_broken[BreakFar], drop_seeds_through[BreakFar], drop_broken[BreakRestart]);
-    $display("drop runs: blocks closed on the 511th drop sample %0d, on the first seed sample after it %0d, %0d records held for them",
-             drop_broken[BreakAim], drop_broken[BreakAimSeed], drop_aim_holds);
-    $display("drop samples below bg alone %0d, below Bf << 11 alone %0d, below both %0d",
-             drop_samples_of[SourceBg], drop_samples_of[SourceFit], drop_samples_of[SourceBoth]);
-    $display("drop %s", drop_kinds());
-    $display("drop samples below bg alone with Bf nonzero %0d, seeded runs below bg alone with Bf nonzero %0d",
-             drop_samples_bg_fitted, drop_seeds_bg_fitted);
-    for (int i = 0; i < DropChannels; i++) begin
-      $display("drop channel %0d: %0d runs, %0d seeds started by a drop, %0d blocks with a seed sample",
-               drop_channel[i], drop_runs[i], model[drop_channel[i]].drop_seeds,
-               model[drop_channel[i]].seeded_blocks);
+    $display("background rules: %0d frames, %0d records, %s", rule_frames, rule_records,
+             run_kinds());
+    $display("background rules: seeded runs below bg alone with Bf nonzero %0d and with no fit %0d, through far-end activity %0d, through missing samples %0d",
+             seeds_bg_fitted, seeds_bg_unfitted, seeds_through_far, seeds_through_missing);
+    $display("background rules: runs broken by speech %0d, restarted %0d, blocks closed on the 511th run sample %0d and on the first seed sample after it %0d, %0d records held for them",
+             runs_broken_by_speech, runs_restarted, closes_on_run_end, closes_on_first_seed,
+             aim_holds);
+    $display("background rules: held runs %0d, released within 3 dB %0d, ended by a seed %0d, %0d records at seen 16383 after the trial samples",
+             holds_opened, holds_released, holds_ended_by_seed, saturated_records);
+    for (int i = StaleNarrowIndex; i <= StaleWideIndex; i++) begin
+      $display("background rules: channel %0d, stale run of %0d far-quiet samples %s, %0d records of far-end activity and %0d missing in it",
+               rule_channel[i], stale_count[i], stale_seeded[i] ? "seeded" : "not seeded",
+               stale_far_records[i], stale_missing_records[i]);
     end
-    if (drop_seeds_now() == 0) fail("no seed was started by a drop of ps");
-    if (drop_seeds_through[BreakMissing] == 0)
-      fail("no drop run went on to a seed through a missing sample");
-    if (drop_seeds_through[BreakFar] == 0)
-      fail("no drop run went on to a seed through far-end activity");
-    if (drop_broken[BreakRestart] == 0) fail("no channel was restarted in a drop run");
-    if (drop_broken[BreakAim] == 0) fail("no block closed on the 511th drop sample");
-    if (drop_broken[BreakAimSeed] == 0)
-      fail("no block closed on the first seed sample after a drop run");
-    if (drop_seeds_of[SourceBg] == 0) fail("no run below bg alone started a seed");
-    if (drop_seeds_of[SourceFit] == 0) fail("no run below the level of the fit alone started a seed");
-    if (drop_seeds_bg_fitted == 0)
+    for (int i = 0; i < RuleChannels; i++) begin
+      $display("background rules: channel %0d, seeds from trial runs %0d, from runs 9 dB down %0d, from the stale limit %0d, blocks with a seed sample %0d",
+               rule_channel[i], model[rule_channel[i]].trial_drop_seeds,
+               model[rule_channel[i]].deep_drop_seeds, model[rule_channel[i]].stale_seeds,
+               model[rule_channel[i]].seeded_blocks);
+    end
+    for (int h = 0; h < Hits; h++) $display("rule case: %s, %0d samples", hit_name(h), rule_hits[h]);
+    for (int h = 0; h < Hits; h++) if (rule_hits[h] == 0) fail($sformatf("no record reached %s", hit_name(h)));
+    if (seeds_of[SourceBg] == 0) fail("no run below bg alone started a seed");
+    if (seeds_of[SourceFit] == 0) fail("no run below the level of the fit alone started a seed");
+    if (seeds_of[SourceBoth] == 0) fail("no run below both bg and the level of the fit started a seed");
+    if (seeds_bg_fitted == 0)
       fail("no run below bg alone started a seed while a fit with Bf nonzero was in effect");
+    if (seeds_bg_unfitted == 0) fail("no run below bg alone started a seed with no fit in effect");
+    if (seeds_through_far == 0) fail("no run went on to a seed through far-end activity");
+    if (seeds_through_missing == 0) fail("no run went on to a seed through a missing sample");
+    if (runs_broken_by_speech == 0) fail("no run was broken by speech");
+    if (runs_restarted == 0) fail("no channel was restarted in a run");
+    if (closes_on_run_end == 0) fail("no block closed on the 511th run sample");
+    if (closes_on_first_seed == 0) fail("no block closed on the first seed sample after a run");
+    if (holds_released == 0 || holds_ended_by_seed == 0)
+      fail("no held run was released within 3 dB, or none ended at a seed");
+    for (int i = StaleNarrowIndex; i <= StaleWideIndex; i++) begin
+      if (!stale_seeded[i] || stale_far_records[i] == 0 || stale_missing_records[i] == 0)
+        fail($sformatf("channel %0d: no stale run held by far-end activity and missing samples reached its seed",
+                       rule_channel[i]));
+    end
+    if (!boundary_trial_seen || !boundary_after_seen)
+      fail("the boundary channel never reached the end of its trial samples in the dip");
     $display("port timing checked on %0d records, %0d sixth-order refits and %0d fit stores, %0d of them against a restart",
              timing_checked, exact_refits, stores_checked, restarts_in_store);
     $display("results in the cycle of rec_taken: far %0d, detector %0d, tone %0d",
@@ -1971,8 +2560,7 @@ module mh_nlp_tb #(
       $display("%s: refits skipped %0d, flat %0d, rejected %0d, accepted %0d, installed %0d", name,
                model[c].refits[FitSkipped], model[c].refits[FitZero],
                model[c].refits[FitRejected], model[c].refits[FitAccepted], model[c].installs);
-      $display("%s: seeds started by a drop of ps %0d, longest drop %0d samples, blocks with a seed sample %0d",
-               name, model[c].drop_seeds, model[c].longest_low, model[c].seeded_blocks);
+      $display("%s: %s", name, seed_figures(c, 1));
       if (model[c].installs == 0) fail($sformatf("%s: no refit was installed", name));
       if (noise_count[c] < MinNoiseSamples) begin
         fail($sformatf("%s: only %0d comfort-noise samples with the gate closed", name,
@@ -1986,7 +2574,7 @@ module mh_nlp_tb #(
         fail($sformatf("%s: %0d comfort-noise samples at full scale", name, noise_saturated[c]));
       end
     end
-    $display("%s", seed_figures());
+    $display("%s", seed_figures(0, NUM_CHANNELS));
     if (records_checked == 0) fail("no record checked");
     if (expected.size() != 0) fail("Sout writes still expected at the end");
 
