@@ -76,7 +76,8 @@ Parameter sets
      - 4
      - 2
      - 2,500 (1,500 in ``cng_after_silence``, ``cng_after_speech``,
-       ``cng_loud_speech`` and ``cng_soft_speech``)
+       ``cng_loud_speech`` and ``cng_soft_speech``, 750 in
+       ``cng_turn_after_speech`` and ``cng_soft_seed``)
      - Smallest legal size (credit and tail overrun), comfort noise after
        digital silence and after near-end speech
    * - erle
@@ -107,8 +108,12 @@ milliseconds and the far end counts as quiet 4 ms after it stops.
 ``cng_after_silence`` and ``cng_after_speech`` need about 3 s of channel time,
 so they run on the small set, where the far end counts as quiet within 1 ms.
 The shipped tails of 512 and 1,024 taps wait 64 ms. ``selftest`` therefore
-runs the input of ``cng_after_speech`` on the reference model alone at the
-shipped size as well.
+runs the inputs of ``cng_after_speech``, ``cng_turn_after_speech`` and
+``cng_soft_seed`` on the reference model alone at the shipped size as well.
+``cng_turn_after_speech`` and ``cng_soft_seed`` run with a strobe period of
+750 cycles. Their three passes and a refit, which ends within 254 cycles of
+its record, leave the engine idle well before the next strobe, and both tests
+fail if any strobe is ignored.
 
 The odd set has five channels, an odd slot offset and an odd slot pitch, so
 that no channel field, bitmap or slot can rely on a power of two. TUSER channel
@@ -175,7 +180,20 @@ Tests
        +0.20, +0.19, +0.21 and +0.21 dB over 3,070 wideband samples, in the
        order above. Over the later spurts they differ by -0.22, -0.37, -0.30
        and -0.01 dB narrowband and by -0.24, -0.21, -0.23 and -0.14 dB
-       wideband
+       wideband. In the same way the test plays the four runs of
+       ``cng_turn_after_speech`` with the far-end turn 2 s long, and the
+       three runs of ``cng_soft_seed`` with a fourth, in which the speech
+       comes from 1.0 to 1.4 s over a background that Sin has carried from
+       the start, with the far-end spurts at 0 to 0.2 s and 0.5 to 0.7 s. It
+       then plays a random conversation at SMOOTH 8 and at SMOOTH 12. After
+       the first second of ``cng_turn_after_speech``, near-end turns of
+       about 1 to 3 s (bursts of 0.15 to 0.8 s of white noise, each 15 to
+       35 dB above the background, with pauses of 20 to 200 ms) alternate
+       with far-end turns of 1 to 2 s, each of which starts 0.1 to 0.4 s
+       after the last burst. Each channel has seven far-end turns drawn from
+       a fixed seed. Every far-end turn and spurt of these runs is judged as
+       in ``cng_turn_after_speech``, and each failed judgement fails the
+       self-test
    * - ``filt_mem``
      - unit, unitsmall
      - Pass arithmetic, modes, saturation, fill masking and memory bus timing,
@@ -638,7 +656,7 @@ Tests
        ramps, fades, missing samples, restarts, resets inside a record or
        refit, and refits that fit, fall back to a flat filter or are skipped.
        Blocks are folded into a channel's average, start a new one after a
-       restart, and a silent block after a background on a restarted
+       restart, and a silent block after a white background on a restarted
        channel is refit from the average. That background lasts past the
        settling samples of the restart. Sout within 180 cycles of
        ``rec_taken``, ``nlp_idle`` again within 200, and ``nlp_busy`` high
@@ -661,48 +679,93 @@ Tests
        seven, and ``dtd_freeze`` and ``tone_nlp_off`` carry random bits except
        for the record's own bit in the cycle of its pulse. At a channel's
        129th far-quiet sample after a restart, the first to which the
-       qualifying bound applies, e(n) is about 30 times the background's
-       rms, so the sample must not qualify and ``bg`` hardly moves. One
+       bound applies, e(n) is about 30 times the background's rms, so the
+       sample sets ``held``. One
        phase runs with FADE, ATTACK and RELEASE at zero, and sets MIN_QUALIFY
        at each strobe to the count of the block that the frame will close or
-       one above it. The last phase takes four channels, two narrowband and two
-       wideband, through near-end speech that a seed takes for the background,
-       gated far-end talk with a fast attack, and a background far below ``bg``
-       or ``Bf << 11``, so that runs of 511 drop samples start the seed again.
-       The speech lasts until the settling samples after its seed are over,
-       because no run starts while ``bg`` and ``B`` settle. The phase first
-       runs with SMOOTH at 0, where ``bg`` follows ``ps`` exactly, so that the
-       runs after speech are below ``Bf << 11`` alone. The channels are then
-       restarted on their background alone until a fit of it is in effect, and
-       MIN_QUALIFY is set to 65535, so that no refit installs another. A
-       silence starts the seed again, speech in that seed raises ``bg``, and
-       the background after it gives a run below ``bg`` alone while the
-       background's ``Bf`` is in effect. Each channel then refits at the reset
-       settings and plays the new fit in gated far-end talk, because ``bg`` and
-       the seeds reach Sout only through a fit. The channels are restarted into
-       speech until a fit of the speech is in effect, and restarted again with
-       MIN_QUALIFY at 65535. That gives runs below ``bg`` with no fit in
-       effect, and more runs if ``Bf`` were kept over the restart. The phase
-       ends with 4,800 frames at the reset settings, without a restart. Some
-       runs are broken by one to six missing samples, by up to 40 samples of
-       far-end activity or by a restart of the channel. Others are held at 510
-       or 511 with missing samples until the record that closes the channel's
-       block, so that the close lands on the 511th drop sample or on the first
-       seed sample after it. For every drop sample the bench finds from ``ps``
-       after the record and ``bg`` and ``Bf`` before it whether ``8*ps`` was
-       below ``bg``, below ``Bf << 11`` or both, and it fails when the model's
-       ``low`` counts any other set of samples. It counts the other cases from
-       the model's ``low``, ``seeded`` and seed count. The run fails unless it
-       has a seed started by a drop, seeds started by a run below ``bg`` alone,
-       by a run below ``Bf << 11`` alone and by a run below ``bg`` alone with a
-       nonzero ``Bf`` in effect, a run that reaches its seed through a missing
-       sample and one through far-end activity, a restart inside a run, and a
-       block closed on each of the two aimed samples. The run also fails unless
-       it has gate decisions with ERL + ERLE exactly at THRESHOLD and one below
-       it, and beyond the 16-bit range, on records that would otherwise gate,
-       each weight moving in one sample with a zero step, blocks closed with
-       their count at MIN_QUALIFY and one below it, and a restart at the strobe
-       that stores the channel's held fit. The bench fails when ``+TEST`` is
+       one above it.
+
+       On every record of every phase the bench works out the background
+       fields from the model's fields before the record (zero after a
+       restart) by its own reading of the pseudo-code. ``ps``, ``quiet``,
+       ``held``, the qualifying decision, ``bg``, ``low``, ``stale``, ``seen``
+       and ``seeded`` must all equal the model's. The run fails unless some
+       record reaches each case that decides a rule: a sample above
+       ``8*bg``, one above the bound of the fit alone, that bound waived in
+       the settling samples and with no fit, a held sample more than 3 dB
+       above ``bg`` and a release within 3 dB, a far-quiet sample that does
+       not qualify, a trial sample after the settling samples whose shift is
+       below SMOOTH, a sample between 3 and 9 dB below the level of the run at
+       ``seen`` 16,382 and at 16,383, ``seen`` held at 16,383, a seed from
+       ``stale`` at 32,767 narrowband and at 65,535 wideband, ``stale`` held
+       by far-end activity and by a missing sample, a seed from a trial run
+       and from a run 9 dB down, and a seed from a run of 511 narrowband and
+       of 1,023 wideband.
+
+       The last phase restarts four channels, two narrowband and two
+       wideband, with a fast attack and the other units' results within 30
+       cycles, and runs until each channel has done its part, within 40,000
+       frames. A channel that has done its part gets no more records. The
+       first narrowband channel takes near-end speech 40 dB or
+       more above its white background into a seed, and then gated far-end
+       talk and the background alone, in five parts:
+
+       * At the reset settings, a run held by up to 40 samples of far-end
+         activity and one to six missing samples and then held at 510 with
+         missing samples until the record that closes the channel's block, a
+         run broken by a burst 10 dB above the speech and then held at 511 so
+         that the close lands on the first seed sample, and a run broken by a
+         restart. The speech then goes on until a fit of it is in effect.
+       * With MIN_QUALIFY at 65535, a restart into speech. No fit may be in
+         effect after it, every speech sample after the seed must qualify,
+         and the run after the speech is below ``bg`` alone.
+       * With SMOOTH at 12, a restart on the background alone until a fit of
+         it is in effect.
+       * With MIN_QUALIFY at 65535, so that this fit stays, silence until a
+         seed starts and speech in that seed. The speech must qualify in the
+         settling samples and must not after them, and the run after it is
+         below ``bg`` alone with the nonzero ``Bf`` of the background.
+       * With SMOOTH at 0, where ``bg`` follows ``ps`` exactly, a restart
+         into speech, far-end talk of 1 to 20 samples and a run below
+         ``Bf << 11`` alone.
+
+       The second narrowband channel and the first wideband channel put a
+       sample 40 times the background's rms on the first far-quiet sample after
+       the seed samples and raise the background by 20 dB. No sample may
+       qualify and ``bg`` must not move until the seed starts, which must be on
+       exactly the far-quiet sample that the bench counts as the 32,767th
+       narrowband or 65,535th wideband since the one that set ``held``. Far-end
+       activity of 5 to 40 samples and one to six missing samples are laid over
+       each count. The second wideband channel stays on its background until
+       ``seen`` is within 150 of 16,383 and then falls by 7 dB. Its last trial
+       sample must count in the run and its first later sample must not, and
+       both must be between 3 and 9 dB down. Every far-quiet sample of the fall
+       must count in the run exactly when ``ps`` is more than 3 dB (trial
+       samples) or 9 dB (later samples) below the level. ``seen`` must then
+       stay at 16,383 for 300 frames. The background falls by another 30 dB,
+       and the run 9 dB down must start the seed with ``seen`` at 16,383. After
+       the settling samples the channel takes four bursts 20 dB above the
+       background with pauses of 170 to 260 frames. On all four channels a held
+       run must start on a sample above one of the two bounds, no sample may
+       qualify and ``bg`` must not move until ``ps`` is within 3 dB of the
+       ``bg`` at its start, and the sample that releases it must qualify.
+
+       The bench sorts every run sample by whether its run value was below
+       ``bg``, below ``Bf << 11`` or both, and a run whose samples were not
+       all of one kind counts as mixed. The run fails unless a run below
+       ``bg`` alone, one below ``Bf << 11`` alone and a mixed one started a
+       seed, as did a run below ``bg`` alone with a nonzero ``Bf`` in effect
+       and one with no fit, a run through far-end activity and one through a
+       missing sample. It also needs a run broken by speech, a restart inside
+       a run, a block closed on each of the two aimed samples, a held run
+       released within 3 dB and one ended by a seed, and both stale runs with
+       their far-end activity and missing samples. With seed 1 at ``nlp`` the
+       phase takes 33,220 frames. The run also fails unless it has gate
+       decisions with ERL + ERLE exactly at THRESHOLD and one below it, and
+       beyond the 16-bit range, on records that would otherwise gate, each
+       weight moving in one sample with a zero step, blocks closed with their
+       count at MIN_QUALIFY and one below it, and a restart at the strobe that
+       stores the channel's held fit. The bench fails when ``+TEST`` is
        missing or names another test.
    * - ``refit``
      - unitrefit
@@ -786,10 +849,9 @@ Tests
        pole at 0.99 holds few independent stretches, and over seeds 1 to 3 the
        differences of these cases scatter by about 0.9 dB (standard
        deviation), from -1.27 to +1.87 dB. Seeds 2 and 3, which are not in the
-       test list, meet the target as well. In seeds 1 to 3 no drop of ``ps``
-       starts a seed, and the longest run of far-quiet samples more than
-       9 dB below ``bg`` or ``Bf << 11`` is 233 samples (seed 1, against 23
-       and 19 samples in seeds 2 and 3)
+       test list, meet the target as well. In seeds 1 to 3 no run and no
+       stale limit starts a seed, and the longest run is 657 samples (seed 1,
+       against 541 and 418 samples in seeds 2 and 3)
    * - ``nlp_gating``
      - mid
      - The gate closes on far-end speech and opens at its end and on double
@@ -903,6 +965,49 @@ Tests
        ``NLP_BACKGROUND`` at 0x0040_0007 (SMOOTH 7). With seed 1 the levels
        differ by +0.10 dB over 1,473 narrowband samples and +0.20 dB over
        3,073 wideband samples
+   * - ``cng_turn_after_speech``
+     - small
+     - Comfort-noise level target in a far-end turn that follows near-end
+       speech. Each of four runs starts from a reset, sets
+       ``NLP_BACKGROUND`` and enables a narrowband and a wideband channel at
+       one strobe with ``CH_NLP_ENABLE`` set. The other registers keep their
+       reset values, and times count each channel's own samples from its
+       first record. Sin carries white noise at -45 dBm0 throughout. The far
+       end sends white noise at -15 dBm0 from 0 to 0.2 s and from 0.5 to
+       0.7 s, and Sin carries its echo at an ERL of 6 dB, with the plant of
+       ``cng_after_speech``. Near-end white noise at -20 dBm0 is added from
+       1.0 to 2.0 s, or in the second script in four bursts of 0.6 s with
+       pauses of 0.1 s, from 1.0 to 3.7 s. The far end talks again from
+       0.15 s after the speech. Its turn is defined as 2 s long, but no
+       sample qualifies as background while the far end talks, so the level
+       cannot change during the turn, and the test ends it after 0.5 s. Both
+       scripts run with ``NLP_BACKGROUND`` at 0x0040_0008 (SMOOTH 8) and at
+       0x0040_000C (SMOOTH 12). The comfort-noise power is the mean square of
+       Sout over the samples of the turn where the model's residual weight
+       ``w`` is 0 and a fit is in use, and the background power is the mean
+       square of the plant's background over the same samples. The two must
+       agree within 2 dB on each channel in each run, and comfort noise alone
+       must cover at least half of the turn
+   * - ``cng_soft_seed``
+     - small
+     - Comfort-noise level target after near-end white noise at -39 dBm0,
+       6 dB above a white background at -45 dBm0, that a seed or the
+       settling samples take for the background, with ``NLP_BACKGROUND`` at
+       0x0040_0010 (SMOOTH 16). Runs, plant and measurement are as in
+       ``cng_turn_after_speech``. The speech lasts 0.4 s, and from 0.2 s
+       after its end the far end talks for 0.2 s in every 0.5 s. The first
+       run places far-end spurts over digital silence from 0 to 0.2 s and
+       from 0.5 to 0.7 s and starts the background and the speech at 1.0 s.
+       The second starts both at the channel's first record. The third
+       starts the background there and the speech 800 far-quiet samples
+       after the seed start, at sample L + 800 for a channel of L taps
+       (1,312 narrowband and 1,824 wideband at the shipped size). The spurts
+       0.2, 0.7 and 1.2 s after the speech are judged one by one and must
+       each be within 2 dB. Comfort noise alone must cover at least half of
+       each spurt, except in the first spurt of the second and third runs,
+       where the far end has not talked before and the canceller converges
+       during the spurt. There at least 160 samples are needed, which
+       measure the power of Gaussian noise to about 0.5 dB
 
 Every test runs with seed 1. ``random_traffic`` and ``reset_mid_traffic``
 also run with seeds 2 and 3, and ``strobe_edge_beats``, ``port_errors``,

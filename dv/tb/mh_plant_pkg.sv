@@ -526,114 +526,170 @@ package mh_plant_pkg;
     endfunction
   endclass
 
-  // Far-end spurts over digital silence, then near-end noise over a new background, then
-  // spurts over the background. Times count the channel's own samples from its first one.
-  class mh_plant_speech_script;
+  // Kinds of stretch in a scene
+  localparam int SpanFar = 0;
+  localparam int SpanBackground = 1;
+  localparam int SpanSpeech = 2;
+  localparam longint Forever = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // Stretch of a scene, from sample first up to but not including sample last
+  typedef struct {
+    int kind;
+    longint first;
+    longint last;
+    real rms;
+  } mh_plant_span_t;
+
+  // Channel input scripted as stretches of far-end white noise, white background and white
+  // near-end speech. Sin holds exact zeros outside the echo where no background is placed. Times
+  // count the channel's own samples from its first one.
+  class mh_plant_scene;
     localparam real SineDbm0 = 3.14;
     localparam real FarDbm0 = -15.0;
-    localparam real DefaultBackgroundDbm0 = -45.0;
-    localparam real DefaultSpeechDbm0 = -20.0;
+    localparam real BackgroundDbm0 = -45.0;
     localparam real ErlDb = 6.0;
     localparam real DelayMs = 10.0;
-    localparam real BackgroundFromS = 1.0;
-    localparam real SpeechToS = 1.4;
-    localparam real TalkFromS = 1.6;
-    localparam real SpurtS = 0.2;
-    localparam real CycleS = 0.5;
-    localparam int Spurts = 3;
 
-    // A level is judged on at least half of its spurts' samples. Half a narrowband spurt
+    // A level is judged on at least half of its window's samples. Half a narrowband spurt
     // (800 samples) measures the power of Gaussian noise to about 0.2 dB.
     localparam real MinShare = 0.5;
 
     mh_plant_channel plant;
     mh_plant_rng speech_rng;
     real fs;
-    real background_rms;
-    real speech_rms;
-    int spurt_count;
     longint index;
+    longint length;
+    mh_plant_span_t spans[$];
 
-    // Background and comfort noise alone, per spurt after the speech
-    real noise_power[Spurts];
-    longint noise_count[Spurts];
-    real comfort_power[Spurts];
-    longint comfort_count[Spurts];
+    // Background and comfort noise alone, per measuring window
+    mh_plant_span_t windows[$];
+    longint least[$];
+    real noise_power[$];
+    longint noise_count[$];
+    real replaced_power[$];
+    real comfort_power[$];
+    longint comfort_count[$];
 
-    function new(int unsigned seed, bit wideband, int max_taps,
-                 real speech_dbm0 = DefaultSpeechDbm0, int spurts = Spurts,
-                 real background_dbm0 = DefaultBackgroundDbm0);
+    function new(int unsigned seed, bit wideband, int max_taps);
       mh_plant_cfg_t cfg;
       cfg.far_kind = FarSilence;
       cfg.far_dbfs = FarDbm0 - SineDbm0;
       cfg.erl_db = ErlDb;
       cfg.delay_ms = DelayMs;
       cfg.wideband = wideband;
-      cfg.noise_db = FarDbm0 - background_dbm0;
+      cfg.noise_db = FarDbm0 - BackgroundDbm0;
       cfg.near_kind = NearNone;
       cfg.near_dbfs = -100.0;
       cfg.noise_kind = NoiseWhite;
       plant = new(seed, cfg);
       if (max_taps < 1024) plant.set_tail_taps(wideband ? max_taps : max_taps / 2);
       fs = plant.fs;
-      background_rms = plant.noise_rms;
-      speech_rms = dbfs_to_rms(speech_dbm0 - SineDbm0);
       speech_rng = new(seed, 8);
-      spurt_count = spurts;
       index = 0;
-      for (int k = 0; k < Spurts; k++) begin
-        noise_power[k] = 0.0;
-        noise_count[k] = 0;
-        comfort_power[k] = 0.0;
-        comfort_count[k] = 0;
-      end
+      length = 0;
     endfunction
 
     function longint at(real seconds);
       return longint'($rtoi(seconds * fs + 0.5));
     endfunction
 
+    function real rms_of(real dbm0);
+      return dbfs_to_rms(dbm0 - SineDbm0);
+    endfunction
+
+    function void add_span(int kind, longint first, longint last, real dbm0);
+      mh_plant_span_t span;
+      span.kind  = kind;
+      span.first = first;
+      span.last  = last;
+      span.rms   = rms_of(dbm0);
+      spans.push_back(span);
+    endfunction
+
+    function void add_far(longint first, longint last, real dbm0 = FarDbm0);
+      add_span(SpanFar, first, last, dbm0);
+    endfunction
+
+    function void add_background(longint first, longint last, real dbm0 = BackgroundDbm0);
+      add_span(SpanBackground, first, last, dbm0);
+    endfunction
+
+    function void add_speech(longint first, longint last, real dbm0);
+      add_span(SpanSpeech, first, last, dbm0);
+    endfunction
+
+    // Far-end talk that is measured, by default on at least half of its samples
+    function void add_turn(longint first, longint last, longint least_comfort = -1);
+      mh_plant_span_t window;
+      add_far(first, last);
+      window.kind  = SpanFar;
+      window.first = first;
+      window.last  = last;
+      window.rms   = 0.0;
+      windows.push_back(window);
+      if (least_comfort < 0) least_comfort = longint'($rtoi(MinShare * real'(last - first)));
+      least.push_back(least_comfort);
+      noise_power.push_back(0.0);
+      noise_count.push_back(0);
+      replaced_power.push_back(0.0);
+      comfort_power.push_back(0.0);
+      comfort_count.push_back(0);
+    endfunction
+
+    function void end_at(longint last);
+      length = last;
+    endfunction
+
     function longint samples();
-      return at(TalkFromS + spurt_count * CycleS);
-    endfunction
-
-    // Spurt after the speech that holds sample n, or -1
-    function int spurt_of(longint n);
-      longint start;
-      for (int k = 0; k < spurt_count; k++) begin
-        start = at(TalkFromS + k * CycleS);
-        if (n >= start && n < start + at(SpurtS)) return k;
-      end
-      return -1;
-    endfunction
-
-    function bit far_on(longint n);
-      if (n < at(BackgroundFromS)) return n % at(CycleS) < at(SpurtS);
-      return spurt_of(n) >= 0;
+      return length;
     endfunction
 
     function void next(output shortint rin, output shortint sin, output real echo,
                        output real noise);
+      real far_rms;
+      real background_rms;
+      real speech_rms;
       real near_end;
-      plant.channel_cfg.far_kind = far_on(index) ? FarWhite : FarSilence;
-      plant.noise_rms = (index >= at(BackgroundFromS)) ? background_rms : 0.0;
+
+      // Find the levels of sample index
+      far_rms = 0.0;
+      background_rms = 0.0;
+      speech_rms = 0.0;
+      foreach (spans[i]) begin
+        if (index >= spans[i].first && index < spans[i].last) begin
+          case (spans[i].kind)
+            SpanFar: far_rms = spans[i].rms;
+            SpanBackground: background_rms = spans[i].rms;
+            default: speech_rms = spans[i].rms;
+          endcase
+        end
+      end
+
+      plant.channel_cfg.far_kind = (far_rms > 0.0) ? FarWhite : FarSilence;
+      if (far_rms > 0.0) plant.far_rms = far_rms;
+      plant.noise_rms = background_rms;
       plant.next(rin, sin, echo, noise, near_end);
 
-      // Add the near-end noise
-      if (index >= at(BackgroundFromS) && index < at(SpeechToS)) begin
-        sin = sat16_round(echo + noise + speech_rms * speech_rng.gauss());
-      end
+      // Add the near-end speech
+      if (speech_rms > 0.0) sin = sat16_round(echo + noise + speech_rms * speech_rng.gauss());
       index++;
+    endfunction
+
+    // Window that holds sample n, or -1
+    function int window_of(longint n);
+      foreach (windows[k]) if (n >= windows[k].first && n < windows[k].last) return k;
+      return -1;
     endfunction
 
     // Take Sout of sample n, which is comfort noise alone when comfort is set
     function void measure(longint n, real noise, shortint sout, bit comfort);
       int k;
-      k = spurt_of(n);
+      k = window_of(n);
       if (k < 0) return;
       noise_power[k] += noise * noise;
       noise_count[k]++;
       if (!comfort) return;
+      replaced_power[k] += noise * noise;
       comfort_power[k] += real'(sout) * real'(sout);
       comfort_count[k]++;
     endfunction
@@ -641,6 +697,20 @@ package mh_plant_pkg;
     function real dbm0(real power);
       if (power <= 0.0) return -999.0;
       return 10.0 * $log10(power / (FullScale * FullScale / 2.0)) + SineDbm0;
+    endfunction
+
+    function longint window_samples(int first, int last);
+      longint total;
+      total = 0;
+      for (int k = first; k <= last; k++) total += windows[k].last - windows[k].first;
+      return total;
+    endfunction
+
+    function longint measured_samples(int first, int last);
+      longint total;
+      total = 0;
+      for (int k = first; k <= last; k++) total += noise_count[k];
+      return total;
     endfunction
 
     function longint comfort_samples(int first, int last);
@@ -651,31 +721,218 @@ package mh_plant_pkg;
     endfunction
 
     function longint least_samples(int first, int last);
-      return longint'($rtoi(MinShare * real'((last - first + 1) * at(SpurtS))));
+      longint total;
+      total = 0;
+      for (int k = first; k <= last; k++) total += least[k];
+      return total;
     endfunction
 
+    // Background over every sample of the windows
     function real background_dbm0(int first, int last);
       real power;
-      longint count;
       power = 0.0;
-      count = 0;
-      for (int k = first; k <= last; k++) begin
-        power += noise_power[k];
-        count += noise_count[k];
-      end
-      return (count > 0) ? dbm0(power / real'(count)) : -999.0;
+      for (int k = first; k <= last; k++) power += noise_power[k];
+      if (measured_samples(first, last) == 0) return -999.0;
+      return dbm0(power / real'(measured_samples(first, last)));
+    endfunction
+
+    // Background that the comfort noise is judged against
+    virtual function real reference_dbm0(int first, int last);
+      real power;
+      power = 0.0;
+      for (int k = first; k <= last; k++) power += replaced_power[k];
+      if (comfort_samples(first, last) == 0) return -999.0;
+      return dbm0(power / real'(comfort_samples(first, last)));
     endfunction
 
     function real comfort_dbm0(int first, int last);
       real power;
       power = 0.0;
       for (int k = first; k <= last; k++) power += comfort_power[k];
-      return (comfort_samples(first, last) > 0) ?
-          dbm0(power / real'(comfort_samples(first, last))) : -999.0;
+      if (comfort_samples(first, last) == 0) return -999.0;
+      return dbm0(power / real'(comfort_samples(first, last)));
     endfunction
 
     function real difference_db(int first, int last);
-      return comfort_dbm0(first, last) - background_dbm0(first, last);
+      return comfort_dbm0(first, last) - reference_dbm0(first, last);
+    endfunction
+  endclass
+
+  // Far-end spurts over digital silence, then near-end noise over a new background, then
+  // spurts over the background
+  class mh_plant_speech_script extends mh_plant_scene;
+    localparam real DefaultBackgroundDbm0 = -45.0;
+    localparam real DefaultSpeechDbm0 = -20.0;
+    localparam real BackgroundFromS = 1.0;
+    localparam real SpeechToS = 1.4;
+    localparam real TalkFromS = 1.6;
+    localparam real SpurtS = 0.2;
+    localparam real CycleS = 0.5;
+    localparam int Spurts = 3;
+
+    function new(int unsigned seed, bit wideband, int max_taps,
+                 real speech_dbm0 = DefaultSpeechDbm0, int spurts = Spurts,
+                 real background_dbm0 = DefaultBackgroundDbm0);
+      longint start;
+      super.new(seed, wideband, max_taps);
+      add_far(0, at(SpurtS));
+      add_far(at(CycleS), at(CycleS) + at(SpurtS));
+      add_background(at(BackgroundFromS), Forever, background_dbm0);
+      add_speech(at(BackgroundFromS), at(SpeechToS), speech_dbm0);
+      for (int k = 0; k < spurts; k++) begin
+        start = at(TalkFromS + k * CycleS);
+        add_turn(start, start + at(SpurtS));
+      end
+      end_at(at(TalkFromS + spurts * CycleS));
+    endfunction
+
+    // Judge against the background over the whole spurt
+    virtual function real reference_dbm0(int first, int last);
+      return background_dbm0(first, last);
+    endfunction
+  endclass
+
+  // Background at -45 dBm0 with far-end spurts in the first second, near-end speech at
+  // -20 dBm0 from 1.0 s, and a far-end turn 0.15 s after the speech. The speech lasts 1.0 s or
+  // comes in four bursts of 0.6 s with pauses of 0.1 s.
+  class mh_plant_turn_script extends mh_plant_scene;
+    localparam real SpeechDbm0 = -20.0;
+    localparam real SpeechFromS = 1.0;
+    localparam real SpeechS = 1.0;
+    localparam int Bursts = 4;
+    localparam real BurstS = 0.6;
+    localparam real BurstPauseS = 0.1;
+    localparam real TurnAfterS = 0.15;
+    localparam real SpurtS = 0.2;
+    localparam real CycleS = 0.5;
+
+    function new(int unsigned seed, bit wideband, int max_taps, bit bursts, real turn_s);
+      real from;
+      longint turn_from;
+      super.new(seed, wideband, max_taps);
+      add_background(0, Forever);
+      add_far(0, at(SpurtS));
+      add_far(at(CycleS), at(CycleS + SpurtS));
+
+      // Place the speech and the turn after it
+      if (bursts) begin
+        for (int k = 0; k < Bursts; k++) begin
+          from = SpeechFromS + k * (BurstS + BurstPauseS);
+          add_speech(at(from), at(from + BurstS), SpeechDbm0);
+        end
+        from = SpeechFromS + Bursts * BurstS + (Bursts - 1) * BurstPauseS;
+      end else begin
+        add_speech(at(SpeechFromS), at(SpeechFromS + SpeechS), SpeechDbm0);
+        from = SpeechFromS + SpeechS;
+      end
+      turn_from = at(from + TurnAfterS);
+      add_turn(turn_from, turn_from + at(turn_s));
+      end_at(turn_from + at(turn_s));
+    endfunction
+  endclass
+
+  // Near-end speech at -39 dBm0 for 0.4 s over a background at -45 dBm0, placed where the seed
+  // or the settling samples take it, then far-end spurts of 0.2 s in every 0.5 s from 0.2 s
+  // after the speech
+  class mh_plant_soft_seed_script extends mh_plant_scene;
+    localparam real SpeechDbm0 = -39.0;
+    localparam real SpeechS = 0.4;
+    localparam real QuietS = 1.0;
+    localparam real TalkAfterS = 0.2;
+    localparam real SpurtS = 0.2;
+    localparam real CycleS = 0.5;
+    localparam int Spurts = 3;
+    localparam int SettleQuiet = 800;
+
+    // Without far-end talk before it the canceller converges during the first spurt, so fewer of
+    // its samples carry comfort noise alone. 160 samples measure the power of Gaussian noise to
+    // about 0.5 dB.
+    localparam int UntrainedLeast = 160;
+
+    // Where the speech falls
+    localparam int AfterSilence = 0;
+    localparam int AtStart = 1;
+    localparam int InSettling = 2;
+    localparam int Settled = 3;
+
+    longint speech_from;
+
+    function new(int unsigned seed, bit wideband, int max_taps, int place);
+      longint talk_from;
+      super.new(seed, wideband, max_taps);
+      case (place)
+        AfterSilence, Settled: begin
+          add_far(0, at(SpurtS));
+          add_far(at(CycleS), at(CycleS + SpurtS));
+          add_background((place == Settled) ? 0 : at(QuietS), Forever);
+          speech_from = at(QuietS);
+        end
+        AtStart: begin
+          add_background(0, Forever);
+          speech_from = 0;
+        end
+        default: begin
+          // The seed starts on the first far-quiet sample, the one that fills the tail
+          add_background(0, Forever);
+          speech_from = plant.tail_taps + SettleQuiet;
+        end
+      endcase
+      add_speech(speech_from, speech_from + at(SpeechS), SpeechDbm0);
+
+      // Measure the spurts after the speech
+      talk_from = speech_from + at(SpeechS) + at(TalkAfterS);
+      for (int k = 0; k < Spurts; k++) begin
+        add_turn(talk_from + at(k * CycleS), talk_from + at(k * CycleS) + at(SpurtS),
+                 (k == 0 && (place == AtStart || place == InSettling)) ? UntrainedLeast : -1);
+      end
+      end_at(talk_from + at((Spurts - 1) * CycleS) + at(SpurtS));
+    endfunction
+  endclass
+
+  // Background at -45 dBm0 with far-end spurts in the first second, then near-end turns of
+  // about 1 to 3 s and far-end turns of 1 to 2 s in turn. A near-end turn is bursts of 0.15 to
+  // 0.8 s, each 15 to 35 dB above the background, with pauses of 20 to 200 ms, and each far-end
+  // turn starts 0.1 to 0.4 s after the last burst before it.
+  class mh_plant_conversation_script extends mh_plant_scene;
+    localparam real SpurtS = 0.2;
+    localparam real CycleS = 0.5;
+    localparam real QuietS = 1.0;
+    localparam real BurstMinS = 0.15;
+
+    mh_plant_rng turn_rng;
+
+    function new(int unsigned seed, bit wideband, int max_taps, int turns);
+      real now;
+      real turn_end;
+      real burst_end;
+      real far_end;
+      super.new(seed, wideband, max_taps);
+      turn_rng = new(seed, 9);
+      add_background(0, Forever);
+      add_far(0, at(SpurtS));
+      add_far(at(CycleS), at(CycleS + SpurtS));
+
+      now = QuietS;
+      for (int t = 0; t < turns; t++) begin
+        // Near-end turn, its last burst cut near the drawn length but never below 0.15 s
+        turn_end  = now + turn_rng.range(1.0, 3.0);
+        burst_end = now;
+        while (now < turn_end) begin
+          burst_end = now + turn_rng.range(BurstMinS, 0.8);
+          if (burst_end > turn_end) begin
+            burst_end = (turn_end - now < BurstMinS) ? now + BurstMinS : turn_end;
+          end
+          add_speech(at(now), at(burst_end), BackgroundDbm0 + turn_rng.range(15.0, 35.0));
+          now = burst_end + turn_rng.range(0.02, 0.2);
+        end
+
+        // Far-end turn after a gap
+        now = burst_end + turn_rng.range(0.1, 0.4);
+        far_end = now + turn_rng.range(1.0, 2.0);
+        add_turn(at(now), at(far_end));
+        now = far_end;
+      end
+      end_at(at(now));
     endfunction
   endclass
 

@@ -28,7 +28,9 @@ module mh_ref_selftest;
   localparam int HistoryDepth = 2048;
   localparam real ErleTarget = 30.0;
   localparam real CngLevelTarget = 2.0;
-  localparam int SeedDropRun = 511;
+  localparam int SeedDropRunNarrow = 511;
+  localparam int SeedDropRunWide = 1023;
+  localparam int ConversationTurns = 7;
   localparam int CoefMaxValue = (1 << 23) - 1;
   localparam int CoefMinValue = -(1 << 23);
 
@@ -3431,6 +3433,7 @@ module mh_ref_selftest;
     longint frames;
     string label;
     bit run_expected;
+    int run_length;
     cfg = mh_ref_default_cfg();
     cfg.nlp_enable = 32'h3;
     cfg.nlp_background = background;
@@ -3443,8 +3446,8 @@ module mh_ref_selftest;
     label = $sformatf("SMOOTH %0d, speech %.0f dBm0 over %.0f dBm0", background[7:0],
                       speech_dbm0, background_dbm0);
 
-    // Expect the drop run after speech 20 dB above the background, or 14 dB at SMOOTH 8 or more
-    run_expected = speech_dbm0 - background_dbm0 >= ((background[7:0] >= 8) ? 14.0 : 20.0);
+    // Expect the trial run after speech that the seed took, 6 dB or more above the background
+    run_expected = speech_dbm0 - background_dbm0 >= 6.0;
 
     $display("comfort noise after speech, %s: %0d frames at %0d taps", label, frames,
              ShippedTaps);
@@ -3468,11 +3471,12 @@ module mh_ref_selftest;
     for (int c = 0; c < 2; c++) begin
       $display("  channel %0d: %0d seeds started by a drop of ps, longest drop %0d samples",
                c, channel[c].nlp.drop_seeds, channel[c].nlp.longest_low);
+      run_length = (c == 1) ? SeedDropRunWide : SeedDropRunNarrow;
       if (run_expected) begin
         check_true($sformatf("%s, channel %0d: seed started again by a drop of %0d samples",
-                             label, c, SeedDropRun),
+                             label, c, run_length),
                    channel[c].nlp.drop_seeds >= 1 &&
-                   channel[c].nlp.longest_low == SeedDropRun);
+                   channel[c].nlp.longest_low == run_length);
       end else begin
         $display("  channel %0d: speech too soft for the drop run to be required", c);
       end
@@ -3482,14 +3486,116 @@ module mh_ref_selftest;
     end
   endtask
 
-  function automatic void judge_cng(string label, mh_plant_speech_script script, int first,
-                                    int last);
+  // Comfort-noise level in far-end talk after near-end speech, on a narrowband and a wideband
+  // channel of the shipped size
+  task automatic test_cng_turns();
+    int failed_before;
+    bit [31:0] background[2];
+    mh_plant_scene scene[2];
+    mh_plant_turn_script turn;
+    mh_plant_soft_seed_script quiet_speech;
+    mh_plant_conversation_script conversation;
+    string place_name[4];
+    string label;
+    failed_before = failed;
+    background = '{32'h0040_0008, 32'h0040_000C};
+
+    // A far-end turn of 2 s after one stretch of speech and after four bursts
+    foreach (background[b]) begin
+      for (int bursts = 0; bursts < 2; bursts++) begin
+        for (int c = 0; c < 2; c++) begin
+          turn = new(scene_seed(c), c == 1, ShippedTaps, bursts == 1, 2.0);
+          scene[c] = turn;
+        end
+        if (bursts == 1) label = "turn after four bursts";
+        else label = "turn after one stretch of speech";
+        play_scenes($sformatf("%s, SMOOTH %0d", label, background[b][7:0]), background[b], scene);
+      end
+    end
+
+    // Soft speech in the seed, in the settling samples and over a settled background
+    place_name = '{
+        "soft speech after digital silence",
+        "soft speech at the start",
+        "soft speech in the settling samples",
+        "soft speech over a settled background"
+    };
+    foreach (place_name[p]) begin
+      for (int c = 0; c < 2; c++) begin
+        quiet_speech = new(scene_seed(c), c == 1, ShippedTaps, p);
+        scene[c] = quiet_speech;
+      end
+      play_scenes($sformatf("%s, SMOOTH 16", place_name[p]), 32'h0040_0010, scene);
+    end
+
+    // Random conversations of seven far-end turns
+    foreach (background[b]) begin
+      for (int c = 0; c < 2; c++) begin
+        conversation = new(scene_seed(c), c == 1, ShippedTaps, ConversationTurns);
+        scene[c] = conversation;
+      end
+      label = $sformatf("conversation, SMOOTH %0d", background[b][7:0]);
+      play_scenes(label, background[b], scene);
+    end
+    $display("comfort noise in far-end turns: %0d failed", failed - failed_before);
+  endtask
+
+  function automatic int unsigned scene_seed(int channel);
+    return 32'd1 * 131 + 32'(channel) * 1009 + 17;
+  endfunction
+
+  // Run a scene on each channel, both enabled at the first strobe, and judge every far-end
+  // stretch that the scene measures
+  task automatic play_scenes(string label, bit [31:0] background, mh_plant_scene scene[2]);
+    mh_ref_channel channel[2];
+    mh_ref_cfg_t cfg;
+    mh_ref_result_t r;
+    shortint rin;
+    shortint sin;
+    real echo;
+    real noise;
+    longint frames;
+    string stretch;
+    cfg = mh_ref_default_cfg();
+    cfg.nlp_enable = 32'h3;
+    cfg.nlp_background = background;
+    for (int c = 0; c < 2; c++) channel[c] = new(ShippedTaps, c);
+    frames = scene[0].samples();
+    if ((scene[1].samples() + 1) / 2 > frames) frames = (scene[1].samples() + 1) / 2;
+    $display("comfort noise, %s: %0d frames at %0d taps", label, frames, ShippedTaps);
+
+    for (longint f = 0; f < frames; f++) begin
+      for (int c = 0; c < 2; c++) begin
+        channel[c].nlp.strobe(f);
+        if (f == 0) channel[c].restart(c == 1);
+      end
+      for (int c = 0; c < 2; c++) begin
+        for (int s = 0; s <= c; s++) begin
+          scene[c].next(rin, sin, echo, noise);
+          channel[c].process(rin, sin, 1'b0, 1'b0, 1'b0, cfg, r);
+          scene[c].measure(scene[c].index - 1, noise, r.sout, r.nlp.w == 0 && r.nlp.fit);
+        end
+      end
+    end
+
+    for (int c = 0; c < 2; c++) begin
+      $display("  channel %0d: %0d seeds started by a drop of ps, longest drop %0d samples", c,
+               channel[c].nlp.drop_seeds, channel[c].nlp.longest_low);
+      for (int k = 0; k < scene[c].windows.size(); k++) begin
+        stretch = $sformatf("%s, channel %0d, far end from %.3f s", label, c,
+                            real'(scene[c].windows[k].first) / scene[c].fs);
+        judge_cng(stretch, scene[c], k, k);
+      end
+    end
+  endtask
+
+  function automatic void judge_cng(string label, mh_plant_scene script, int first, int last);
     real difference;
     longint count;
     difference = script.difference_db(first, last);
     count = script.comfort_samples(first, last);
     $display("  %s: background %.2f dBm0, comfort noise %.2f dBm0 over %0d samples, difference %.2f dB",
-             label, script.background_dbm0(first, last), script.comfort_dbm0(first, last), count,
+             label, script.reference_dbm0(first, last), script.comfort_dbm0(first, last), count,
              difference);
     check_true($sformatf("%s: %0d samples of comfort noise alone, at least %0d", label, count,
                          script.least_samples(first, last)),
@@ -3523,6 +3629,7 @@ module mh_ref_selftest;
     wideband = new(ShippedTaps);
     test_erle("wideband", wideband, 1'b1, 640, 1, 16000, far, newest);
     test_cng_after_speech();
+    test_cng_turns();
 
     test_saturation();
     test_detector_arithmetic();

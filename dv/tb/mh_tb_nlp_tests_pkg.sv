@@ -1235,11 +1235,11 @@ package mh_tb_nlp_tests_pkg;
     endtask
   endclass
 
-  // Channel input from a speech script
+  // Channel input from a scripted scene
   class mh_tb_speech_source extends mh_tb_data_source;
-    mh_plant_speech_script script;
+    mh_plant_scene script;
 
-    function new(mh_plant_speech_script script);
+    function new(mh_plant_scene script);
       this.script = script;
     endfunction
 
@@ -1251,7 +1251,7 @@ package mh_tb_nlp_tests_pkg;
 
   // Hands every Sout beat to the script of its channel
   class mh_tb_speech_observer extends mh_tb_cng_observer;
-    mh_plant_speech_script scripts[MaxChannels];
+    mh_plant_scene scripts[MaxChannels];
 
     function new(mh_tb_traffic traffic, mh_tb_log log);
       super.new(traffic, log);
@@ -1330,7 +1330,7 @@ package mh_tb_nlp_tests_pkg;
       least = measured.least_samples(first, last);
       note($sformatf(
            "channel %0d, %s: background %.2f dBm0, comfort noise %.2f dBm0 over %0d samples, difference %.2f dB",
-           channel, label, measured.background_dbm0(first, last),
+           channel, label, measured.reference_dbm0(first, last),
            measured.comfort_dbm0(first, last), count, difference));
       spurt_samples = 0;
       for (int k = first; k <= last; k++) spurt_samples += measured.noise_count[k];
@@ -1403,6 +1403,222 @@ package mh_tb_nlp_tests_pkg;
     endtask
   endclass
 
+  // Scenes on a narrowband channel 0 and a wideband channel 1, each pair played from a reset, at
+  // 2 channels of 8 taps
+  virtual class mh_tb_scene_test extends mh_tb_nlp_test;
+    localparam int ResetCycles = 10;
+    localparam int ScenePeriod = 750;
+
+    mh_tb_speech_observer speech;
+    mh_plant_scene scene[2];
+    int played;
+
+    function new(string name);
+      super.new(name);
+      played = 0;
+    endfunction
+
+    // Strobe period, unless +PERIOD is given. The three passes and a refit, which ends within 254
+    // cycles of its record, fit in it with room to spare, and a strobe that finds the engine busy
+    // fails the run.
+    function void scene_period();
+      if ($test$plusargs("PERIOD=")) return;
+      every_strobe_accepted = 1'b1;
+      env.set_period(ScenePeriod);
+    endfunction
+
+    function int unsigned script_seed(int channel);
+      return 32'(seed) * 131 + 32'(channel) * 1009 + 17;
+    endfunction
+
+    // Stop the strobes and the traffic, let the last beats in and reset the block
+    task reset_block();
+      longint start;
+      env.stop_strobes();
+      env.traffic_on = 1'b0;
+      wait_until(env.frame.last_slot_passed_at() + 4);
+      while (env.source[Rin].queue.size() > 0 || env.source[Sin].queue.size() > 0 ||
+             env.source[Rin].valid || env.source[Sin].valid) begin
+        wait_cycles(64);
+      end
+      wait_apb_idle();
+      start = env.now + 40;
+      env.apply_reset(start, ResetCycles);
+      wait_until(start + ResetCycles + 1);
+      for (int c = 0; c < env.num_channels; c++) env.traffic.kept[c].delete();
+    endtask
+
+    function void note_state(string label);
+      mh_ref_nlp nlp;
+      for (int c = 0; c < 2; c++) begin
+        nlp = model_of(c);
+        note($sformatf("%s: channel %0d model bg %0d, seen %0d, low %0d, B %0d, Bf %0d",
+                       label, c, nlp.bg, nlp.seen, nlp.low, nlp.level, nlp.fit_level));
+      end
+    endfunction
+
+    // Play one scene on each channel from a reset, to the last Sout beat of the longer one
+    task play(string label, bit [31:0] background, mh_plant_scene narrow, mh_plant_scene wide);
+      mh_tb_speech_source source;
+      longint length;
+      longint first_turn;
+
+      if (played > 0) reset_block();
+      played++;
+      scene[0] = narrow;
+      scene[1] = wide;
+      note($sformatf("%s: NLP_BACKGROUND %s from a reset", label, mh_tb_hex(background)));
+
+      // Feed and observe both channels from their scenes
+      for (int c = 0; c < 2; c++) begin
+        source = new(scene[c]);
+        env.traffic.source[c] = source;
+      end
+      env.traffic.keep_samples = 1'b1;
+      speech = new(env.traffic, env.log);
+      cng = speech;
+      for (int c = 0; c < env.num_channels; c++) begin
+        cng.models[c] = model_of(c);
+        speech.scripts[c] = (c < 2) ? scene[c] : null;
+      end
+      env.frame.observer = cng;
+      if (background != `MH_RESET_NLP_BACKGROUND) write_check(`MH_REG_NLP_BACKGROUND, background);
+      set_channels(32'h03, 32'h02, 0, 0);
+      write_check(`MH_REG_CH_NLP_ENABLE, 32'h03);
+
+      // Run one narrowband sample a frame, and one frame more for the last Sout beats
+      length = narrow.samples();
+      if ((wide.samples() + 1) / 2 > length) length = (wide.samples() + 1) / 2;
+      first_turn = narrow.windows[0].first;
+      if ((wide.windows[0].first + 1) / 2 < first_turn) begin
+        first_turn = (wide.windows[0].first + 1) / 2;
+      end
+      env.cycle_limit = env.now + (length + 8) * env.period + 20000;
+      start_run();
+      run_frames(int'(first_turn), label);
+      note_state($sformatf("%s, first measured far-end talk", label));
+      run_frames(int'(length - first_turn) + 1, label);
+      check_quiet(label);
+    endtask
+
+    // Comfort noise of every measured stretch of far-end talk on both channels, with one error
+    // per channel and check, so that every run reports its figures within the error limit
+    function void judge(string label);
+      mh_plant_scene measured;
+      real difference;
+      real worst;
+      int outside;
+      int thin;
+      int short_measured;
+      longint count;
+      for (int c = 0; c < 2; c++) begin
+        measured = scene[c];
+        worst = 0.0;
+        outside = 0;
+        thin = 0;
+        short_measured = 0;
+        for (int k = 0; k < measured.windows.size(); k++) begin
+          difference = measured.difference_db(k, k);
+          count = measured.comfort_samples(k, k);
+          note($sformatf(
+               "%s, channel %0d, far end from %.3f s: background %.2f dBm0, comfort noise %.2f dBm0 over %0d of %0d samples, difference %.2f dB",
+               label, c, real'(measured.windows[k].first) / measured.fs,
+               measured.reference_dbm0(k, k), measured.comfort_dbm0(k, k), count,
+               measured.window_samples(k, k), difference));
+          if (measured.measured_samples(k, k) != measured.window_samples(k, k)) short_measured++;
+          if (count < measured.least_samples(k, k)) thin++;
+          if (difference > CngLevelTarget || difference < -CngLevelTarget) begin
+            outside++;
+            if (difference > worst || difference < -worst) worst = difference;
+          end
+        end
+        check(outside == 0, $sformatf(
+              "%s, channel %0d: comfort noise in %0d of %0d far-end stretches outside %.1f dB of the background, worst %.2f dB",
+              label, c, outside, measured.windows.size(), CngLevelTarget, worst));
+        check(thin == 0, $sformatf(
+              "%s, channel %0d: too few samples of comfort noise alone in %0d far-end stretches",
+              label, c, thin));
+        check(short_measured == 0, $sformatf(
+              "%s, channel %0d: %0d far-end stretches not measured over all their samples",
+              label, c, short_measured));
+        check(cng.jumps[c] == 0, $sformatf(
+              "%s, channel %0d: %0d weight steps larger than the ramp", label, c, cng.jumps[c]));
+      end
+    endfunction
+  endclass
+
+  // Far-end turn 0.15 s after near-end speech 25 dB above the background, at SMOOTH 8 and 12
+  class mh_tb_test_cng_turn_after_speech extends mh_tb_scene_test;
+    // Nothing qualifies while the far end talks, so a longer turn would not move the level
+    localparam real TurnS = 0.5;
+
+    function new();
+      super.new("cng_turn_after_speech");
+    endfunction
+
+    virtual task run();
+      bit [31:0] background[2];
+      mh_plant_turn_script narrow;
+      mh_plant_turn_script wide;
+      string label;
+
+      if (!require_sizes(2, 8, 4, 2)) return;
+      wait_reset_done();
+      scene_period();
+
+      // Both scripts at both SMOOTH values
+      background = '{32'h0040_0008, 32'h0040_000C};
+      foreach (background[b]) begin
+        for (int bursts = 0; bursts < 2; bursts++) begin
+          label = $sformatf("SMOOTH %0d, ", background[b][7:0]);
+          if (bursts == 1) label = {label, "four bursts of speech"};
+          else label = {label, "one stretch of speech"};
+          narrow = new(script_seed(0), 1'b0, env.max_taps, bursts == 1, TurnS);
+          wide = new(script_seed(1), 1'b1, env.max_taps, bursts == 1, TurnS);
+          play(label, background[b], narrow, wide);
+          judge(label);
+        end
+      end
+    endtask
+  endclass
+
+  // Soft near-end speech that a seed or the settling samples take, at SMOOTH 16
+  class mh_tb_test_cng_soft_seed extends mh_tb_scene_test;
+    localparam bit [31:0] Background = 32'h0040_0010;
+
+    function new();
+      super.new("cng_soft_seed");
+    endfunction
+
+    function string place_name(int place);
+      case (place)
+        mh_plant_soft_seed_script::AfterSilence: return "speech after digital silence";
+        mh_plant_soft_seed_script::AtStart: return "speech at the start";
+        default: return "speech in the settling samples";
+      endcase
+    endfunction
+
+    virtual task run();
+      mh_plant_soft_seed_script narrow;
+      mh_plant_soft_seed_script wide;
+      string label;
+
+      if (!require_sizes(2, 8, 4, 2)) return;
+      wait_reset_done();
+      scene_period();
+
+      // Speech after digital silence, at the start and in the settling samples
+      for (int place = mh_plant_soft_seed_script::AfterSilence;
+           place <= mh_plant_soft_seed_script::InSettling; place++) begin
+        label = place_name(place);
+        narrow = new(script_seed(0), 1'b0, env.max_taps, place);
+        wide = new(script_seed(1), 1'b1, env.max_taps, place);
+        play(label, Background, narrow, wide);
+        judge(label);
+      end
+    endtask
+  endclass
+
   function automatic mh_tb_test mh_tb_create_nlp_test(string name);
     case (name)
       "cng_level": begin
@@ -1458,6 +1674,16 @@ package mh_tb_nlp_tests_pkg;
       "cng_soft_speech": begin
         mh_tb_test_cng_after_speech test;
         test = new("cng_soft_speech", 32'h0040_0007, -25.0, 1);
+        return test;
+      end
+      "cng_turn_after_speech": begin
+        mh_tb_test_cng_turn_after_speech test;
+        test = new();
+        return test;
+      end
+      "cng_soft_seed": begin
+        mh_tb_test_cng_soft_seed test;
+        test = new();
         return test;
       end
       default: return null;

@@ -290,32 +290,24 @@ corruption of data or a hang.
   more than 2 dB from the long-term power of such a background 26% of the
   time at SMOOTH 8 (5.4% when averaged over 0.2 s). No change that gives a
   margin on every seed has been found yet.
-- Near-end speech less than about 10 dB above the background is not told
-  from the background. When a seed takes such speech (from a channel's
-  restart, or right after digital silence), the level returns only with the
-  shift SMOOTH once the speech stops. With SMOOTH 16 or more that takes
-  seconds, and a far-end spurt 0.2 s after speech 6 to 9 dB above the
-  background plays comfort noise 6 to 9 dB above it, where the same speech
-  over a background that was there before it gives within 2 dB. A run
-  threshold below 9 dB would catch it, but at 6 dB it started 35 seeds in
-  60 s of low-pass backgrounds. These figures come from a model of the
-  specification's background path, not from a test of the list.
-- In conversation, near-end turns with ordinary pauses can raise the level by
-  less than the 9 dB that the drop run needs, so the comfort noise of the
-  next far-end turn is too loud (design review B8). In a model of the
-  specification 5.3% of the far-end turns missed the 2 dB target at SMOOTH 8
-  narrowband (up to +4.9 dB) and about half at SMOOTH 12 (up to +16 dB). No
-  test of the list covers it.
-- At SMOOTH 12 or more, near-end speech that ends late in the settling
-  samples after a seed start, or a burst in them, leaves `bg` where they end,
-  and it returns from there with the shift SMOOTH (design review B9). In a
-  model of the specification, a restart in speech 30 dB above the background
-  that ended 538 to 698 far-quiet samples after the seed start left the
-  comfort noise +8.6 dB above the background 1 s later at SMOOTH 16
-  narrowband, and a burst 6 dB above the background left +6.4 dB. A shift
-  that grows with the count of samples after the settling samples kept every
-  such case within 1.9 dB in that model, but it is not in the RTL. No test of
-  the list covers it.
+- Near-end speech that goes on for 4 s without a pause of about 46 ms
+  (narrowband, 23 ms wideband, after speech 25 dB above the background)
+  reaches the `stale` limit, and the seed takes it for the background. The
+  trial run takes the background again 64 ms after the speech stops, but a
+  far-end turn that begins before then plays comfort noise at the speech level
+  for its length (design review B12). Found in a model of the specification
+  with a limit of 2 s; no test of the list covers it.
+- At SMOOTH 8 or below, near-end speech whose level rises as slowly as a
+  syllable envelope (4 Hz, valleys 15 dB deep) is followed by `bg` within the
+  bound, so a far-end turn 50 to 100 ms after 1 s of such speech 12 to 15 dB
+  above the background got comfort noise 7 to 12 dB too loud in a model of the
+  specification (design review B13). SMOOTH 10 or more keeps it out. The
+  tests use speech bursts of white noise, which start abruptly.
+- At SMOOTH 14 or more over backgrounds near -80 dBm0, the floor of the step
+  `(ps - bg) >>> shift` keeps `bg` near the lower values of `ps`: in a model of
+  the specification the median level was 1.5 dB low over white noise and 3 to
+  9 dB low over low-pass noise (design review B14). No test of the list
+  covers it.
 - `make test` misses the ten-minute aim, because `slot_2000` alone takes
   about 430 s of CPU on one thread after the builds. A profile of it puts 1.6% in
   Verilator's assertion-control query, which Verilator makes once per group of
@@ -353,13 +345,13 @@ corruption of data or a hang.
   the quiet count needs L more. Pauses shorter than about 128 ms therefore never
   update the comfort-noise fit. `FAR_FLOOR` = 0 is legal and makes every far
   end permanently active, so no fit is possible with it.
-- A background that rises by more than 9 dB above `bg` is followed only by
-  the slow rise of `bg`, about 1/4096 per far-quiet sample, so a rise of
-  20 dB takes about 2.4 s of far-quiet narrowband samples (1.2 s wideband).
-  Only a background that appears after digital silence is taken at once. A
+- A background that rises by more than 9 dB above `bg` never qualifies and is
+  taken only when the `stale` limit starts the seed, after 4 s of far-quiet
+  samples, so the comfort noise stays at the old level until then. Only a
+  background that appears after digital silence is taken at once. A
   background of a few squared units, just above that silence (for example
-  one unit of noise on 30% of the samples), is not silence and is followed at
-  the same slow rate.
+  one unit of noise on 30% of the samples), is not silence and is taken in
+  the same way.
 - The narrowband coloured background's lag 2 reads about 0.04 low in the
   comfort noise, from the bias of 80-sample block estimates, so `cng_level`
   keeps a small margin to its limit of 0.1.
