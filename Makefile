@@ -36,6 +36,15 @@ SIM_ARGS ?= $(if $(filter -O1,$(SIM_OPT)),$(SIM_LTO))
 SIM_FLAGS := $(SIM_MODE) --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_GLOBAL=-O3 $(SIM_ARGS)
 RUN_FLAGS := +verilator+rand+reset+2
+
+# Compile through ccache when it is installed, with one cache for every build folder
+# Verilator's makefiles put OBJCACHE in front of each compile. The cache key covers the
+# precompiled header and every included file, so an object is reused only for the same
+# generated source, flags and parameter set.
+CCACHE := $(shell command -v ccache)
+export OBJCACHE ?= $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 COV_FLAGS :=
 COV_VLT = $(filter %.vlt,$(COV_FLAGS))
 COV_BUILD := $(BUILD)/cov

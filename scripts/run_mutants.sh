@@ -37,11 +37,48 @@ build() {
   make --no-print-directory -s BUILD="$1" RTL_DIR="$1/rtl" SIM_OPT="$opt" "${@:3}" "$2"
 }
 
+# Print the class lists of one verilated folder with the testbench classes joined: folder
+# At --output-groups 0 each file loads the precompiled header once, which took about
+# 0.7 s per file over the 200 testbench classes of mid. So every class outside the root
+# and the constant pool goes into one file per kind, and a mutant that changes root files
+# alone recompiles only those. The joined file is rewritten only when its list changes.
+join_classes() {
+  local folder=$1 classes prefix kind list kept joined name
+  classes=$(ls "$folder"/V*_classes.mk)
+  prefix=${classes##*/}
+  prefix=${prefix%_classes.mk}
+  for kind in fast slow; do
+    list=$(awk -v name="VM_CLASSES_${kind^^}" '$1 == name { on = 1; next }
+      on && NF == 0 { on = 0 } on && $1 != "\\" { print $1 }' "$classes")
+    kept=$(grep -e "^${prefix}___024root" -e "^${prefix}__ConstPool" <<< "$list")
+    joined=$(grep -v -e "^${prefix}___024root" -e "^${prefix}__ConstPool" <<< "$list")
+    name=${prefix}__joined_$kind
+    if [ -n "$joined" ]; then
+      printf '#include "%s.cpp"\n' $joined > "$folder/$name.cpp.new"
+      if cmp -s "$folder/$name.cpp.new" "$folder/$name.cpp"; then
+        rm "$folder/$name.cpp.new"
+      else
+        mv "$folder/$name.cpp.new" "$folder/$name.cpp"
+      fi
+      kept="$kept $name"
+    fi
+    echo "VM_CLASSES_${kind^^}="$kept
+  done
+}
+
+# Compile and link one verilated folder with its testbench classes joined: folder
+compile_joined() {
+  local folder=$1 makefile lists
+  makefile=$(ls "$folder"/V*.mk | grep -v _classes.mk)
+  mapfile -t lists < <(join_classes "$folder")
+  make -C "$folder" -f "${makefile##*/}" -j 2 OPT_FAST="$opt" OPT_GLOBAL=-O3 "${lists[@]}" sim
+}
+
 # Build one mutant binary: folder target base
 # With a base binary, verilate alone, then take the base objects of every file that came
 # out the same. The copies keep the base times, so make recompiles only the files that changed.
 build_mutant() {
-  local dir=$1 target=$2 base=$3 folder=${2%/sim} file copy makefile
+  local dir=$1 target=$2 base=$3 folder=${2%/sim} file copy
   if [ ! -x "$base" ]; then
     build "$dir" "$target"
     return
@@ -57,8 +94,12 @@ build_mutant() {
       touch -r "$file" "$copy"
     fi
   done
-  makefile=$(ls "$folder"/V*.mk | grep -v _classes.mk)
-  make -C "$folder" -f "${makefile##*/}" -j 2 OPT_FAST="$opt" OPT_GLOBAL=-O3 sim
+  compile_joined "$folder"
+}
+
+# Build one base binary: folder target
+build_base() {
+  build "$1" "$2" SIM_MODE="--main --exe" SIM_ARGS="--output-groups 0" && compile_joined "${2%/sim}"
 }
 
 # Run one mutant binary with bounded memory and wall time: limit binary arguments...
@@ -75,8 +116,7 @@ run_mutant() {
 if [ "${1:-}" = --base ]; then
   target=$(binary "$build/base" "$2")
   echo "mutants: building the base binary of $2" >&2
-  if ! timed "$build/base/cpu.txt" "base $2" build "$build/base" "$target" SIM_ARGS="--output-groups 0" \
-    > "$build/base/$2.log" 2>&1; then
+  if ! timed "$build/base/cpu.txt" "base $2" build_base "$build/base" "$target" > "$build/base/$2.log" 2>&1; then
     echo "mutants: the base binary of $2 did not build, so its mutants build in full" >&2
   fi
   exit 0

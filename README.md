@@ -144,8 +144,10 @@ needs Icarus Verilog.
 | `make pnr` | Layout of each unit on ASAP7, or of one with `UNIT=` and sizes (not in CI) |
 | `make gate` | `basic` in Verilator and a reset test from X in Icarus, both on the netlist at 2 channels of 8 taps (not in CI) |
 
-`make test` is the test command. Every build goes to `build/`. CI runs
-`.ci/run`, which installs the Python packages and runs `make lint elab`, then
+`make test` is the test command. Every build goes to `build/`, and when
+ccache is installed every Verilator build compiles through it, with the cache in
+`build/ccache`. CI runs `.ci/run`, which installs the Python packages and ccache
+if they are missing and runs `make lint elab`, then
 `make test COVERAGE=1` (the tests on instrumented binaries, so that every test
 is simulated once) with `make formal` and `make mutants` alongside, then
 `make coverage` on the runs that the tests left. `slot_2000` is listed in
