@@ -174,13 +174,13 @@ Tests
        background at -70 dBm0, at 0x0040_000C (SMOOTH 12) and speech at
        -10 dBm0. Each run applies the checks of ``cng_after_speech``. The
        speech is at least 20 dB above the background in every case, so each
-       channel must also start the seed again after a drop run of 511
-       samples. In the first spurt after the speech the levels differ by
-       +0.32, +0.32, +0.32 and +0.31 dB over 1,473 narrowband samples and by
-       +0.20, +0.19, +0.21 and +0.21 dB over 3,070 wideband samples, in the
-       order above. Over the later spurts they differ by -0.22, -0.37, -0.30
-       and -0.01 dB narrowband and by -0.24, -0.21, -0.23 and -0.14 dB
-       wideband. In the same way the test plays the four runs of
+       channel must also start the seed again after a trial run of 511
+       samples narrowband and 1,023 wideband. In the first spurt after the
+       speech the levels differ by +0.11, +0.17, +0.13 and +0.08 dB over 1,473
+       narrowband samples and by +0.04, +0.10, +0.10 and -0.45 dB over 3,070
+       wideband samples, in the order above. Over the later spurts they
+       differ by -0.22, -0.37, -0.30 and -0.02 dB narrowband and by -0.24,
+       -0.21, -0.23 and -0.39 dB wideband. In the same way the test plays the four runs of
        ``cng_turn_after_speech`` with the far-end turn 2 s long, and the
        three runs of ``cng_soft_seed`` with a fourth, in which the speech
        comes from 1.0 to 1.4 s over a background that Sin has carried from
@@ -945,8 +945,8 @@ Tests
        less than half of the spurts' samples (800 narrowband and 1,600
        wideband samples a spurt), because the level must be judged on the
        spurt as a whole and 800 samples measure it to about 0.2 dB. With seed 1
-       the levels in the first spurt differ by +0.07 dB over 1,473
-       narrowband samples and +0.20 dB over 3,073 wideband samples, and by
+       the levels in the first spurt differ by +0.11 dB over 1,473
+       narrowband samples and +0.04 dB over 3,073 wideband samples, and by
        -0.21 and -0.24 dB over the later spurts. The log gives the seeds that
        a drop of ``ps`` started (one on each channel here) and the longest
        run of such samples, which ``cng_level``, ``cng_level_low`` and
@@ -956,14 +956,15 @@ Tests
      - The input of ``cng_after_speech`` with the near-end speech at -10 dBm0
        and ``NLP_BACKGROUND`` written to 0x0040_0006 (SMOOTH 6) before the
        channels are enabled, judged on the first spurt after the speech, where
-       the run ends. With seed 1 the levels differ by +0.13 dB over 1,473
-       narrowband samples and +0.19 dB over 3,073 wideband samples, and each
-       channel starts the seed again once after a drop run of 511 samples
+       the run ends. With seed 1 the levels differ by +0.17 dB over 1,473
+       narrowband samples and +0.10 dB over 3,073 wideband samples, and each
+       channel starts the seed again once after a trial run (511 samples
+       narrowband, 1,023 wideband)
    * - ``cng_soft_speech``
      - small
      - As ``cng_loud_speech``, with the speech at -25 dBm0 and
        ``NLP_BACKGROUND`` at 0x0040_0007 (SMOOTH 7). With seed 1 the levels
-       differ by +0.10 dB over 1,473 narrowband samples and +0.20 dB over
+       differ by +0.13 dB over 1,473 narrowband samples and +0.10 dB over
        3,073 wideband samples
    * - ``cng_turn_after_speech``
      - small
@@ -987,7 +988,10 @@ Tests
        ``w`` is 0 and a fit is in use, and the background power is the mean
        square of the plant's background over the same samples. The two must
        agree within 2 dB on each channel in each run, and comfort noise alone
-       must cover at least half of the turn
+       must cover at least half of the turn. With seed 1 the levels differ by
+       +0.44, +0.32, +0.29 and +0.20 dB narrowband and by -0.05, -0.09, -0.12
+       and -0.01 dB wideband (one stretch and four bursts at SMOOTH 8, then at
+       SMOOTH 12)
    * - ``cng_soft_seed``
      - small
      - Comfort-noise level target after near-end white noise at -39 dBm0,
@@ -1007,7 +1011,8 @@ Tests
        each spurt, except in the first spurt of the second and third runs,
        where the far end has not talked before and the canceller converges
        during the spurt. There at least 160 samples are needed, which
-       measure the power of Gaussian noise to about 0.5 dB
+       measure the power of Gaussian noise to about 0.5 dB. With seed 1 the
+       18 spurts are within -0.56 to +0.43 dB
 
 Every test runs with seed 1. ``random_traffic`` and ``reset_mid_traffic``
 also run with seeds 2 and 3, and ``strobe_edge_beats``, ``port_errors``,

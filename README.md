@@ -174,9 +174,12 @@ known issues below. Both lists are empty at present.
 | Comfort-noise level against the near-end background, ERL 6 dB, far-end spurts | within 2 dB of the measured near-end background | -0.13 to +0.74 dB (two narrowband and two wideband channels) | `make test` (`cng_level`) |
 | Comfort-noise level over quiet and low-pass backgrounds, -80 to -40 dBm0, white or through a one-pole filter at 0.9 or 0.99, far-end spurts | within 2 dB of the measured near-end background | -1.27 to +1.38 dB over the 24 cases (12 narrowband and 12 wideband channels) | `make test` (`cng_level_low`) |
 | Comfort-noise level for a -45 dBm0 background that appears after 1 s of digital silence, from 0.5 s after it | within 2 dB of the measured near-end background | +0.02 dB narrowband, +0.03 dB wideband | `make test` (`cng_after_silence`) |
-| Comfort-noise level in the first far-end spurt 0.2 s after 0.4 s of near-end speech at -20 dBm0 that a seed took for the background, -45 dBm0 background, SMOOTH 8 | within 2 dB of the measured near-end background | +0.32 dB narrowband and +0.20 dB wideband at 2 channels of 8 taps, the same on the reference model alone at 512 and 1,024 taps. Later spurts -0.21 to -0.24 dB | `make test` (`cng_after_speech`, `selftest`) |
-| The same with speech at -10 dBm0 and SMOOTH 6, and with speech at -25 dBm0 and SMOOTH 7 | within 2 dB of the measured near-end background | +0.32 and +0.19 dB, and +0.32 and +0.20 dB (narrowband and wideband) at 2 channels of 8 taps, the same on the reference model alone at 512 and 1,024 taps | `make test` (`cng_loud_speech`, `cng_soft_speech`, `selftest`) |
-| The same with speech at -10 dBm0 over a -70 dBm0 background, SMOOTH 12 | within 2 dB of the measured near-end background | +0.31 dB narrowband and +0.21 dB wideband on the reference model alone at 512 and 1,024 taps | `make test` (`selftest`) |
+| Comfort-noise level in the first far-end spurt 0.2 s after 0.4 s of near-end speech at -20 dBm0 that a seed took for the background, -45 dBm0 background, SMOOTH 8 | within 2 dB of the measured near-end background | +0.11 dB narrowband and +0.04 dB wideband at 2 channels of 8 taps, the same on the reference model alone at 512 and 1,024 taps. Later spurts -0.21 and -0.24 dB | `make test` (`cng_after_speech`, `selftest`) |
+| The same with speech at -10 dBm0 and SMOOTH 6, and with speech at -25 dBm0 and SMOOTH 7 | within 2 dB of the measured near-end background | +0.17 and +0.10 dB, and +0.13 and +0.10 dB (narrowband and wideband) at 2 channels of 8 taps, the same on the reference model alone at 512 and 1,024 taps | `make test` (`cng_loud_speech`, `cng_soft_speech`, `selftest`) |
+| The same with speech at -10 dBm0 over a -70 dBm0 background, SMOOTH 12 | within 2 dB of the measured near-end background | +0.08 dB narrowband and -0.45 dB wideband on the reference model alone at 512 and 1,024 taps | `make test` (`selftest`) |
+| Comfort-noise level in a far-end turn 0.15 s after 1 s of near-end speech 25 dB above a -45 dBm0 background, and after four bursts of 0.6 s with pauses of 0.1 s, SMOOTH 8 and 12 | within 2 dB of the measured near-end background | +0.20 to +0.44 dB narrowband and -0.12 to -0.01 dB wideband at 2 channels of 8 taps (turn cut to 0.5 s), +0.38 to +0.84 dB and -0.17 to +0.03 dB on the reference model alone at 512 and 1,024 taps (turn of 2 s) | `make test` (`cng_turn_after_speech`, `selftest`) |
+| Comfort-noise level in far-end spurts 0.2, 0.7 and 1.2 s after 0.4 s of near-end speech 6 dB above a -45 dBm0 background that a seed or the settling samples took (after digital silence, at the start, from the 800th far-quiet sample), SMOOTH 16 | within 2 dB of the measured near-end background | -0.56 to +0.43 dB over the 18 spurts at 2 channels of 8 taps, -0.60 to +0.75 dB on the reference model alone at 512 and 1,024 taps. The same speech over a background settled for 1 s gives +0.83 to +1.88 dB there | `make test` (`cng_soft_seed`, `selftest`) |
+| Comfort-noise level in a random conversation, near-end turns of 1 to 3 s (bursts 15 to 35 dB above a -45 dBm0 background, pauses of 20 to 200 ms), far-end turns of 1 to 2 s starting 0.1 to 0.4 s after them, seven per channel, SMOOTH 8 and 12 | within 2 dB of the measured near-end background | -0.24 to +0.53 dB at SMOOTH 8 and -0.03 to +0.66 dB at SMOOTH 12 over the 28 far-end turns, on the reference model alone at 512 and 1,024 taps | `make test` (`selftest`) |
 | Comfort-noise shape, normalized lags 1 and 2 against the background | none (the test allows 0.1) | 0.079 largest difference | `make test` (`cng_level`) |
 | Refit end after the closing record | no more than 1,000 cycles (specification) | at most 249 cycles in the processor bench with the reciprocal timing of the block, within the 254 cycles that the specification derives. Under random reciprocal stalls the bench saw up to 259 | `make test` (`nlp`) |
 | Sixth-order refit from its start | 238 cycles plus one for each cycle that a request waits (specification) | exactly that on all 775 sixth-order fits of two seeds | `make test` (`refit`) |
@@ -201,9 +204,9 @@ known issues below. Both lists are empty at present.
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
 | RTL line and branch coverage | 90% | 99.3% lines (796 of 802), 98.6% branches (947 of 960), over every test except `slot_2000` and the thirteen runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
 | Cover points of the test plan | every point hit | 82 of 82 hit over every test except `slot_2000` | `make coverage` |
-| Cells and RAM macros, full size | none | 264,014 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
-| Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +469.7 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata`, through the unbuffered `rst_n` net, and +935.2 ps from a register or macro (a multiply product in mh_tone), 0 of 37,291 endpoints failing | `make synth` |
-| Netlist at 2 channels of 8 taps, `basic` against the reference model | passes one top-level test | passes on the current RTL, on 155,777 cells with 12 fakeram_256x64 (the count of the synthesis statistics, submodules included), 30 beats compared, 0 slot variation | `make gate` |
+| Cells and RAM macros, full size | none | 264,286 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
+| Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +469.7 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata`, through the unbuffered `rst_n` net, and +935.2 ps from a register or macro (a multiply product in mh_tone), 0 of 37,328 endpoints failing | `make synth` |
+| Netlist at 2 channels of 8 taps, `basic` against the reference model | passes one top-level test | passes on the current RTL, on 156,233 cells with 12 fakeram_256x64 (the count of the synthesis statistics, submodules included), 30 beats compared, 0 slot variation | `make gate` |
 | Netlist reset from unknown state in Icarus | leaves reset with every control output known | after one reset cycle, all seven control outputs known in the first cycle after reset and in the 207 cycles checked after it, and an APB read in that first cycle completes | `make gate` |
 
 The ERLE figure is echo power over residual echo power, with the near-end noise
@@ -236,7 +239,7 @@ Synthesis by unit, at the slow corner before placement (`make synth`):
 | mh_norm | 38,292 | 0 | +1,065 ps | +1,255 ps |
 | mh_dtd | 14,804 | 1 | +1,035 ps | +1,513 ps |
 | mh_tone | 26,936 | 1 | +935 ps | +935 ps |
-| mh_nlp | 36,784 | 3 | +804 ps | +1,181 ps |
+| mh_nlp | 37,186 | 3 | +804 ps | +1,181 ps |
 | mh_regs | 60,518 | 0 | +951 ps | +1,449 ps |
 
 Layout by unit on ASAP7 at 2.604 ns, corners WC and BC (`make pnr`), with the
@@ -255,7 +258,7 @@ from either file.
 | mh_filt | shipped | 28,051 | 0 | 3,781 um2 | 40.6% | +107.5 ps | +16.3 ps | +162.0 ps | +18.9 ps | 28,133 of 28,133 | 0 |
 | mh_frame | 16 channels | 24,830 | 0 | 3,606 um2 | 40.8% | +58.9 ps | +38.4 ps | +313.3 ps | +29.4 ps | 24,751 of 24,751 | 0 |
 | mh_mem | shipped | 11,098 | 32 | 109,725 um2 | 65.3% | +58.7 ps | +35.7 ps | +591.2 ps | +16.1 ps | 12,395 of 12,395 | 0 |
-| mh_nlp | shipped | 33,052 | 3 | 6,622 um2 | 40.3% | +164.8 ps | +36.0 ps | +261.7 ps | +20.4 ps | 33,408 of 33,408 | 0 |
+| mh_nlp | shipped | 33,207 | 3 | 6,659 um2 | 40.3% | +108.2 ps | +43.0 ps | +242.9 ps | +24.9 ps | 33,558 of 33,558 | 0 |
 | mh_norm | shipped | 37,146 | 0 | 5,021 um2 | 40.7% | +50.7 ps | +54.7 ps | +247.7 ps | +30.3 ps | 37,521 of 37,521 | 0 |
 | mh_regs | 16 channels | 33,583 | 0 | 4,889 um2 | 41.4% | +89.3 ps | +64.9 ps | +322.2 ps | +41.0 ps | 33,740 of 33,740 | 0 |
 | mh_tone | shipped | 24,993 | 1 | 4,109 um2 | 40.4% | +206.9 ps | +56.8 ps | +307.9 ps | +7.2 ps | 25,249 of 25,249 | 0 |
@@ -299,6 +302,10 @@ corruption of data or a hang.
   far-end turn that begins before then plays comfort noise at the speech level
   for its length (design review B12). Found in a model of the specification
   with a limit of 2 s; no test of the list covers it.
+- Near-end speech less than 9 dB above the background qualifies and moves
+  `bg` with the shift SMOOTH. In the selftest, 0.4 s of speech 6 dB above a
+  background settled for 1 s leaves the narrowband comfort noise +1.83 to
+  +1.88 dB above the background at SMOOTH 16, 0.12 dB inside the target.
 - At SMOOTH 8 or below, near-end speech whose level rises as slowly as a
   syllable envelope (4 Hz, valleys 15 dB deep) is followed by `bg` within the
   bound, so a far-end turn 50 to 100 ms after 1 s of such speech 12 to 15 dB
