@@ -615,8 +615,9 @@ Background tracker after speech
 
 The fixes of B8 and B9 were reviewed in the same way, against a behavioural
 model of the specification written by a reviewer from its text alone. B11, B12 and
-B15 changed the specification before the RTL was written. The rest of B12 and
-B13 and B14 are listed in the README's known issues.
+B15 changed the specification before the RTL was written. B12 and B13 were
+fixed later by the excursions of the background tracker, and B14 is listed in
+the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -646,23 +647,33 @@ B13 and B14 are listed in the README's known issues.
        without a pause of about 46 ms started the seed, which took the
        speech. A far-end turn that began within 64 ms of the end of the
        speech played the speech level for its length (+18 dB after speech
-       20 dB above the background, +48 dB after 50 dB, narrowband).
+       20 dB above the background, +48 dB after 50 dB, narrowband). A
+       limit of 4 s moved the fault to longer speech (+22.5 dB 50 ms after
+       5 s of speech 25 dB above the background) and left a background
+       that rose by more than 9 dB at the old level for 4 s.
      - Serious
-     - The limit is 4 s. Longer speech without such a pause still gives the
-       fault (README known issues).
-     - ``nlp`` and ``nlpwide`` (the limit)
+     - The seed that ``stale`` starts during an excursion keeps ``base``,
+       the level from before the excursion, and when ``ps`` falls 9 dB
+       below the speech level ``bg`` falls back to it at once and the blocks
+       of the fall refit. The limit is 2 s narrowband and 1 s wideband, so a
+       rise of the background is taken within that time.
+     - ``cng_long_speech`` and ``cng_background_rise`` at 2 channels of 8
+       taps, the same inputs on the model at the shipped size (``selftest``),
+       ``nlp`` and ``nlpwide`` (the limit, the fall and its end)
    * - B13
      - Near-end speech with a syllable envelope (4 Hz, valleys 15 dB deep)
-       12 to 15 dB above the background, at SMOOTH 8 or below. ``bg``
-       follows ``ps`` with a time constant of 32 ms or less, so it follows
-       the slow onsets within the bound, and ``B`` with them. A far-end turn
-       50 ms after 1 s of such speech got +11.6 dB, and +7.4 dB after
-       100 ms.
+       12 to 15 dB above the background. ``bg`` follows the slow onsets
+       within the bound, and ``B`` with them. A far-end turn 50 ms after 1 s
+       of such speech got +11.6 dB at SMOOTH 8, and +6.3 to +10.1 dB at
+       SMOOTH 8, 10 and 12 with the tracker that fixed B8 and B9.
      - Serious
-     - None. A tracker as fast as the onsets cannot tell them from a change
-       of the background. SMOOTH 10 or more keeps them out (README known
-       issues).
-     - None
+     - An excursion that lasts 31 blocks or more returns ``bg`` to ``base``
+       when ``ps`` comes back to it, so the level that the onsets built up is
+       dropped when the speech stops. SMOOTH below 8 is still open (README
+       known issues).
+     - ``cng_syllables`` at 2 channels of 8 taps, the same inputs on the
+       model at the shipped size (``selftest``), ``nlp`` and ``nlpwide`` (the
+       return)
    * - B14
      - ``(ps - bg) >>> shift`` floors, so once ``2^shift`` exceeds
        ``ps - bg`` a qualifying sample no longer raises ``bg``, and ``bg``
@@ -679,3 +690,51 @@ B13 and B14 are listed in the README's known issues.
      - Minor
      - The text states the order of the pseudo-code.
      - ``nlp`` (the bench follows the pseudo-code)
+
+Excursions of the background
+----------------------------
+
+The fix of B12 and B13 was reviewed twice against a behavioural model of the
+specification written by a reviewer from its text alone, at the shipped tail
+lengths, with white and one-pole low-pass backgrounds, steps of the background
+and many shapes of near-end speech. B16 to B18 changed the specification
+before the RTL was finished. The cases that remain open are in the README's
+known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B16
+     - ``base`` was also taken on seed samples, where ``bg`` equals ``ps``.
+       Over a steady background with a pole at 0.99 a seed in a dip of
+       ``ps`` left ``base`` several dB low, and every later return snapped
+       ``bg`` down to it (4 to 10 dB low narrowband at SMOOTH 12 and 16).
+     - Serious
+     - ``base`` is taken only after the settling samples and only with
+       ``ps`` within 3 dB below ``bg``. A seed start clears it, and no
+       excursion starts while it is 0.
+     - ``nlp`` and ``nlpwide`` (the calm rule and the cleared base),
+       ``cng_level_low``
+   * - B17
+     - After a rise of a low-pass background by more than 9 dB, which the
+       ``stale`` seed took, a dip of ``ps`` 9 dB below the new level fired
+       the fall to the old ``base``, and the sample after the fall was held
+       for another 2 s (20 dB low in some runs).
+     - Serious
+     - A fall that ends with ``ps`` still 9 dB above ``bg`` starts the seed
+       again with the excursion kept (``again``).
+     - ``nlp`` and ``nlpwide`` (the ``again`` seed)
+   * - B18
+     - ``span`` counted every block closed during an excursion, so a far-end
+       turn of 310 ms or more let the next dip of ``ps`` to ``base`` snap
+       ``bg`` down although nothing had raised it.
+     - Minor
+     - ``span`` counts only blocks with a qualifying or held sample.
+     - ``nlp`` (a block closed while away with no qualifying or held
+       sample)

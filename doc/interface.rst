@@ -1162,20 +1162,34 @@ The processor keeps, per channel:
    * - ``low``
      - 10-bit unsigned
      - Far-quiet samples in the current run with ``ps`` below the run
-       threshold (below)
+       threshold, or since ``bg`` fell back to ``base`` (below)
    * - ``stale``
-     - 16-bit unsigned
+     - 14-bit unsigned
      - Far-quiet samples since the last qualifying sample
    * - ``held``
      - 1 bit
      - A far-quiet sample has been above the bound since ``ps`` was last
-       within 3 dB of ``bg``
+       within 3 dB of ``bg``, the seed started or a fall began
+   * - ``base``
+     - 15-bit float
+     - Background level before the current excursion, in the units of ``ps``
+       with all but its nine leading bits cleared, or 0 while none is known
+       (below)
+   * - ``away``, ``taken``, ``fall``
+     - 1 bit each
+     - An excursion is in progress, a seed started by ``stale`` took its level,
+       and ``bg`` has fallen back to ``base`` from that level
+   * - ``span``
+     - 5-bit unsigned
+     - Blocks with a qualifying or held sample closed since the excursion
+       began, saturating at 31
    * - ``seeded``
      - 1 bit
-     - The current 10 ms block holds a seed or settling sample
+     - The current 10 ms block holds a seed or settling sample, or a fall or
+       return to ``base``
    * - ``quiet``
-     - 16-bit unsigned
-     - Consecutive samples with the far end inactive, saturating
+     - 11-bit unsigned
+     - Consecutive samples with the far end inactive, saturating at 2047
    * - ``he[1..6]``, ``hq[1..6]``
      - 16-bit signed, 1 bit
      - The last six e values and whether each qualified
@@ -1218,12 +1232,13 @@ The processor handles each record in this order::
     # close the block (first record of the channel in a frame of its phase)
     if close:
         hand R[0..6], count, bg and seeded to the refit
+        span = min(span + 1, 31) if away and (count > 0 or held)
         R[0..6] = 0, count = 0, hq[1..6] = 0, seeded = 0
 
     # background and autocorrelation, skipped for a missing sample
     if not missing:
         ps    = leak(ps, e*e << 6, 6)
-        quiet = 0 if far, else min(quiet + 1, 65535)
+        quiet = 0 if far, else min(quiet + 1, 2047)
         fq    = quiet >= L
         seed  = seen < 128
         settle = seen < 1023
@@ -1232,19 +1247,42 @@ The processor handles each record in this order::
                 min(SMOOTH, 4 + msb(seen - 1007)) if trial and not settle
                 SMOOTH                            otherwise
         level = max(bg, Bf << 11)
+        snap  = 0
+        again = 0
+
+        # excursions above the background and the fall back to base
+        if fq and not seed:
+            if not away and not settle and ps <= bg and bg <= 2*ps:
+                base = lead9(bg)
+            if not away and base > 0 and ps > 2*base:
+                away = 1, span = 0
+            elif taken and not fall and 8*ps < level and level > 8*base:
+                bg = base, fall = 1, low = 0, snap = 1
+            elif away and ps <= base:
+                if span = 31 and bg > base:  bg = base, snap = 1
+                away = 0, taken = 0, fall = 0
+
         above = ps > 8*bg or (fit and not settle and (ps >> 14) > Bf)
         if fq:
-            held = 0 if seed, 1 if above, 0 if ps <= 2*bg, else held
+            held = 0 if seed or fall, 1 if above, 0 if ps <= 2*bg, else held
         q     = fq and (seed or not held)
-        drop  = fq and not seed and (2*ps if trial, else 8*ps) < level
-        if fq and seed:  bg = ps
-        elif q:          bg = bg + ((ps - bg) >>> shift)
+        drop  = fq and not seed and not away and (2*ps if trial, else 8*ps) < level
+        if fq and seed:                       bg = ps
+        elif q and not (fall and ps > bg):    bg = bg + ((ps - bg) >>> shift)
         if fq:
-            low   = low + 1 if drop, else 0
+            low   = low + 1 if fall or drop, else 0
+            if fall and low = run:
+                fall = 0, low = 0, again = (ps > 8*bg)
             stale = 0 if q, else stale + 1
-            start = bg < 2^7 or low = run or stale = last
-            seen  = 0 if start, else min(seen + 1, 16383)
-            seeded = 1 if settle
+            taken = 1 if away and stale = 16383
+            keep  = again or stale = 16383
+            start = bg < 2^7 or (not away and low = run) or keep
+            if start:
+                seen = 0, stale = 0, low = 0, fall = 0
+                if not keep:  away = 0, taken = 0, base = 0
+            else:
+                seen = min(seen + 1, 16383)
+            seeded = 1 if settle or snap
         if q:
             R[0] = R[0] + e*e
             R[k] = R[k] + e*he[k]     for k = 1 .. 6 with hq[k] = 1
@@ -1276,7 +1314,9 @@ The processor handles each record in this order::
     Sout = (w*res + (65536 - w)*cn + 2^15) >>> 16
 
 ``ps - bg`` is a signed difference and ``>>>`` floors it, so a background above
-``ps`` falls by at least one unit per qualifying sample. A FADE, ATTACK or
+``ps`` falls by at least one unit per qualifying sample. ``lead9(x)`` is x
+with every bit below its nine leading bits cleared (x itself below 2^9), so
+``base`` is stored as the 9-bit value ``x >> k`` and the 6-bit shift k. A FADE, ATTACK or
 RELEASE of zero is taken as 65536, which switches in one sample. The excitation
 x and the filter state carry 6 fractional bits, and only the output cn is
 rounded to 16 bits. A 16-bit state would add its rounding noise at every
@@ -1320,9 +1360,11 @@ far-quiet when the far end has been inactive for at least L consecutive
 samples, so no echo is left in e(n). The background never moves while the far
 end is active or has been within the last L samples, and a missing sample
 holds it. The tests of a record use ``ps`` after its update and ``bg``,
-``seen`` and the fit as the record found them. ``held`` is updated before
-``q`` is formed, and ``low`` and ``stale`` before ``start``, which also uses
-``bg`` after its update.
+``seen``, ``base`` and the fit as the record found them, except that the bound,
+``held`` and the step use ``bg`` after a fall or return to ``base`` in the same
+record. ``held`` is updated
+before ``q`` is formed, and ``low`` and ``stale`` before ``start``, which also
+uses ``bg`` after its update.
 
 A far-quiet sample is above the bound when ``ps`` is more than eight times
 ``bg`` (9 dB above it) or, after the settling samples (below) and while a fit
@@ -1343,6 +1385,52 @@ low-pass background (a pole at 0.99) it often exceeds twice its mean, and a
 bound at 3 dB would reject about 30% of such samples and hold ``bg`` 2 to
 3.6 dB low.
 
+Excursions
+^^^^^^^^^^
+
+Speech below the bound still qualifies. The rising flank of a syllable is
+below it until ``ps`` is 9 dB up, and a seed can take speech that goes on
+without a pause (below). The processor therefore remembers the level from
+before each excursion and returns to it when the near end does. Outside an
+excursion and after the settling samples, ``base`` takes ``bg`` on every
+far-quiet sample with ``ps`` at or below ``bg`` but not more than 3 dB below
+it, so it
+holds the level before the flank of the next burst and never the bottom of a
+dip. A far-quiet sample with ``ps`` more than twice ``base`` (3 dB) starts an
+excursion (``away``), and a later one with ``ps`` at or below ``base`` ends
+it. If 31 blocks with a qualifying or held sample have closed since the
+excursion began and ``bg`` has risen above ``base``, that sample sets ``bg``
+back to ``base``. Blocks of far-end talk alone do not count, because they
+leave ``bg`` where it is. Syllables, which
+dip to within a few dB of the background between them but seldom to
+``base``, therefore leave no trace once the speech stops. The 31 blocks
+(310 ms) keep the peaks of a strongly low-pass background from pulling
+``bg`` down to their start. A seed start clears ``base``, except one that
+``stale`` or the end of a fall starts (below), and no excursion starts until
+the first far-quiet sample after the settling samples sets it again, so a seed
+that lands in a dip of ``ps`` never becomes the level to return to.
+
+A seed that ``stale`` starts during an excursion keeps ``away`` and ``base``
+and sets ``taken``, because its level may be speech. When ``ps`` then falls
+more than 9 dB below the larger of ``bg`` and the level of the fit, and that
+level is more than 9 dB above ``base``, ``bg`` falls to ``base`` at once
+(``fall``). ``ps`` falls with its time constant of 64 samples, so after speech
+25 dB above the background it is still 16 dB up at that moment, and for the
+next ``run`` far-quiet samples, or until ``ps`` comes back to ``base``, every
+far-quiet sample qualifies while ``bg`` follows ``ps`` only downward. The blocks of the fall therefore refit at once,
+and the comfort noise of a far-end turn that begins 50 ms after the speech has
+the level of the background. If ``ps`` is still more than 9 dB above ``bg`` at
+the end of those samples, the fall was a pause or a dip of the new level, and
+the seed starts again with ``away``, ``taken`` and ``base`` kept.
+
+A fall to ``base`` and a return to it set ``seeded``, so the refit of their
+block starts ``B`` and ``S`` again (Refit) and the comfort noise does not
+keep the excursion's level in its average. ``base`` keeps the nine leading
+bits of ``bg``, which resolves the level to 0.02 dB, and 0 stands for no level.
+
+Seeds
+^^^^^
+
 A restart starts the seed. The first 128 far-quiet samples after the seed
 starts are seed samples, in which ``bg`` follows ``ps`` directly. The first
 1,023, seed samples included, are settling samples, in which the shift is at
@@ -1360,44 +1448,39 @@ The seed starts again on a far-quiet sample that:
 
 * leaves ``bg`` below 2^7,
 * ends a run of ``run`` far-quiet samples with ``ps`` below the run
-  threshold, where ``run`` is 511 for a narrowband channel and 1,023 for a
-  wideband one (64 ms), or
-* brings ``stale`` to ``last``, which is 32,767 for a narrowband channel and
-  65,535 for a wideband one, so that 4 s of far-quiet samples have passed
-  without a qualifying one.
+  threshold outside an excursion, where ``run`` is 511 for a narrowband
+  channel and 1,023 for a wideband one (64 ms), or
+* brings ``stale`` to 16,383, so that 2 s narrowband or 1 s wideband of
+  far-quiet samples have passed without a qualifying one, or
+* ends a fall with ``ps`` more than 9 dB above ``bg`` (above).
 
 The run threshold is taken from the larger of ``bg`` and the level of the fit
 in effect (``Bf << 11``, which is 0 while no fit is in effect). A trial sample
 is below it when ``ps`` is more than 3 dB below that level, and a later sample
 when ``ps`` is more than 9 dB below it. Only a far-quiet sample that is not
 below the threshold breaks the run. Far-end activity and missing samples hold
-the run and ``stale``, as they hold ``bg``.
+the run, ``stale`` and the excursion, as they hold ``bg``.
 
 A seed takes whatever the near end sends for the background, and the settling
-samples follow it, so near-end speech at the seed becomes the level. The trial
-run corrects that once the speech stops, 64 ms after ``ps`` has fallen 3 dB
-below the level, by starting the seed again on the background itself. After
-the trial samples the run needs 9 dB, so that the dips of ``ps`` over a
-low-pass background, which can last for the whole run, do not start the seed.
-There it catches a background that falls by more than 9 dB. A background that
-rises by more than 9 dB never qualifies, and the ``stale`` limit takes it
-after 4 s. Near-end speech with pauses in which ``ps`` falls within 3 dB of
-``bg`` (46 ms narrowband and 23 ms wideband after a burst 25 dB above the
-background) does not reach the limit.
+samples follow it, so near-end speech at the seed becomes the level. After a
+restart or digital silence no excursion is in progress, and the trial run
+corrects that once the speech stops, 64 ms after ``ps`` has fallen 3 dB below
+the level, by starting the seed again on the background itself. After the
+trial samples the run needs 9 dB, so that the dips of ``ps`` over a low-pass
+background, which can last for the whole run, do not start the seed. There
+it catches a background that falls by more than 9 dB.
 
-A change of the background by less than 9 dB is followed with the shift of
-the record, that is with a time constant of 2^SMOOTH far-quiet samples after
-the trial samples. After a fall of 6 to 9 dB the level comes within 2 dB after
-1.6 to 2.5 times 2^SMOOTH far-quiet samples, and after such a rise after 0.7
-to 0.9 times 2^SMOOTH (about 13 to 20 s and 6 to 7 s narrowband at SMOOTH 16).
-For the same reason near-end speech less than 9 dB above the background
-qualifies and is taken as background with the shift SMOOTH, and so is speech
-whose level rises more slowly than ``bg`` follows it, which at SMOOTH below
-about 10 includes the onset of some syllables. Speech that goes on for 4 s
-without a pause in which ``ps`` falls within 3 dB of ``bg`` reaches the
-``stale`` limit, and the seed takes it. The trial run takes the background
-again 64 ms after the speech stops, but a far-end turn that begins before
-then keeps the speech level for its length.
+A background that rises by more than 9 dB is held, and the ``stale`` limit
+takes it after 2 s narrowband and 1 s wideband. Near-end speech that goes on
+as long without a pause in which ``ps`` falls within 3 dB of ``bg`` is taken in
+the same way, and the fall returns the level to ``base`` when it stops. A
+change of the background by less than 9 dB is followed with the shift of the
+record, that is with a time constant of 2^SMOOTH far-quiet samples after the
+trial samples. After a fall of 6 to 9 dB the level comes within 2 dB after 1.6
+to 2.5 times 2^SMOOTH far-quiet samples, and after such a rise after 0.7 to
+0.9 times 2^SMOOTH (about 13 to 20 s and 6 to 7 s narrowband at SMOOTH 16).
+A rise of less than 9 dB that is taken within an excursion of 31 blocks or
+more is undone when ``ps`` comes back to ``base``.
 
 The test against 2^7 catches digital silence. Such a level is a mean power of e
 below 1/32 of a squared unit, which in practice only an idle or muted codec
@@ -1407,7 +1490,8 @@ seed. During digital silence the seed starts again on every far-quiet sample,
 so a background that appears after it is followed directly for its first 128
 far-quiet samples (16 ms narrowband, 8 ms wideband), as after a restart.
 
-A block that holds a seed or settling sample clears ``shaped`` at its refit, so
+A block that holds a seed or settling sample, or a fall or return to ``base``,
+clears ``shaped`` at its refit, so
 the first block with enough qualifying samples from then on starts ``B`` and
 ``S`` from the level and shape of the new background (Refit). The comfort
 noise therefore takes the level of a white background that appears after
@@ -2498,8 +2582,8 @@ has:
    * - ``start_shaped``
      - in
      - 1
-     - ``shaped`` of the channel before the refit, clear when the block holds a
-       seed or settling sample
+     - ``shaped`` of the channel before the refit, clear when ``seeded`` is
+       set for the block
    * - ``busy``
      - out
      - 1

@@ -40,7 +40,11 @@
 `define MH_NLP_POWER_W 43
 `define MH_NLP_SEEN_W 14
 `define MH_NLP_LOW_W 10
-`define MH_NLP_STALE_W 16
+`define MH_NLP_STALE_W 14
+`define MH_NLP_QUIET_W 11
+`define MH_NLP_SPAN_W 5
+`define MH_NLP_BASE_MANT_W 9
+`define MH_NLP_BASE_SHIFT_W 6
 `define MH_NLP_LEVEL_W 32
 `define MH_NLP_LFSR_W 32
 `define MH_NLP_COEF_W 21

@@ -58,7 +58,11 @@ module mh_nlp_path #(
   localparam integer SmoothW = `MH_NLP_BACKGROUND_SMOOTH_W;
   localparam integer LowW = `MH_NLP_LOW_W;
   localparam integer StaleW = `MH_NLP_STALE_W;
-  localparam integer QuietW = 16;
+  localparam integer QuietW = `MH_NLP_QUIET_W;
+  localparam integer SpanW = `MH_NLP_SPAN_W;
+  localparam integer BaseMantW = `MH_NLP_BASE_MANT_W;
+  localparam integer BaseShiftW = `MH_NLP_BASE_SHIFT_W;
+  localparam integer BaseCodeW = BaseMantW + BaseShiftW;
   localparam integer LfsrW = `MH_NLP_LFSR_W;
   localparam integer CoefW = `MH_NLP_COEF_W;
   localparam integer NoiseW = `MH_NLP_NOISE_W;
@@ -86,8 +90,10 @@ module mh_nlp_path #(
   localparam integer LevelDropShift = LevelShift - QualifyShift;
   localparam integer LevelPadW = PowerW - LevelDropShift - LevelW;
   localparam integer NearShift = 1;
+  localparam integer AwayShift = 1;
   localparam integer NearDropShift = LevelShift - NearShift;
   localparam integer NearPadW = PowerW - NearDropShift - LevelW;
+  localparam integer BasePadW = PowerW - LevelW - LevelDropShift;
   localparam integer BoundShift = 14;
   localparam integer BoundPadW = LevelW - (PowerW - BoundShift);
   localparam integer ExcShift = 16;
@@ -121,8 +127,8 @@ module mh_nlp_path #(
   localparam [SeenW-1:0] SettleCount = 1023;
   localparam [SeenW-1:0] TrialBase = 1007;
   localparam [SmoothW-1:0] TrialShiftMin = 4;
-  localparam [StaleW-1:0] StaleNarrow = {1'b0, {(StaleW - 1) {1'b1}}};
-  localparam [StaleW-1:0] StaleWide = {StaleW{1'b1}};
+  localparam [StaleW-1:0] StaleMax = {StaleW{1'b1}};
+  localparam [SpanW-1:0] SpanMax = {SpanW{1'b1}};
   localparam [LowW-1:0] RunNarrow = {1'b0, {(LowW - 1) {1'b1}}};
   localparam [LowW-1:0] RunWide = {LowW{1'b1}};
   localparam [CountW-1:0] CountMax = {CountW{1'b1}};
@@ -142,17 +148,23 @@ module mh_nlp_path #(
   localparam integer CountLsb = AcfW;
   localparam integer HqLsb = CountLsb + CountW;
   localparam integer SeededLsb = HqLsb + Order;
+  localparam integer HeldLsb = SeededLsb + 1;
+  localparam integer AwayLsb = HeldLsb + 1;
+  localparam integer TakenLsb = AwayLsb + 1;
+  localparam integer FallLsb = TakenLsb + 1;
+  localparam integer SpanLsb = FallLsb + 1;
   localparam integer HistoryLsb = AcfW;
   localparam integer NoiseFracLsb = HistoryLsb + SampleW;
   localparam integer WeightVLsb = PowerW;
   localparam integer QuietLsb = PowerW;
+  localparam integer LowLsb = QuietLsb + QuietW;
   localparam integer WeightWLsb = LfsrW;
-  localparam integer LowLsb = WeightWLsb + WeightW;
+  // base keeps its leading bits (x >> k) below the shift k
+  localparam integer BaseLsb = WeightWLsb + WeightW;
   localparam integer LevelLsb = GainW;
   localparam integer NoiseLowTaps = 4;
   localparam integer SeenLsb = NoiseHighW * (Order - NoiseLowTaps);
   localparam integer StaleLsb = SeenLsb + SeenW;
-  localparam integer HeldLsb = StaleLsb + StaleW;
   localparam integer CoefLowTaps = 3;
   localparam [WordIdxW-1:0] WordHead = 0;
   localparam [WordIdxW-1:0] WordAcfLast = 6;
@@ -167,13 +179,17 @@ module mh_nlp_path #(
 
   // Calculation steps
   localparam [StepW-1:0] CalcLeak = 0;
+  localparam [StepW-1:0] CalcBaseDecode = 0;
   localparam [StepW-1:0] CalcQuiet = 1;
   localparam [StepW-1:0] CalcPower = 2;
   localparam [StepW-1:0] CalcQualify = 3;
+  localparam [StepW-1:0] CalcExcursion = 3;
   localparam [StepW-1:0] CalcFeedFirst = 4;
   localparam [StepW-1:0] CalcHeld = 4;
+  localparam [StepW-1:0] CalcSnap = 4;
   localparam [StepW-1:0] CalcBackground = 5;
   localparam [StepW-1:0] CalcSeen = 6;
+  localparam [StepW-1:0] CalcBaseCode = 7;
   localparam [StepW-1:0] CalcFeedLast = 9;
   localparam [StepW-1:0] CalcRound = 10;
   localparam [StepW-1:0] CalcAcfFirst = 10;
@@ -206,6 +222,11 @@ module mh_nlp_path #(
   reg [LowW-1:0] low_reg;
   reg [StaleW-1:0] stale_reg;
   reg held_reg;
+  reg away_reg;
+  reg taken_reg;
+  reg fall_reg;
+  reg [SpanW-1:0] span_reg;
+  reg [BaseCodeW-1:0] base_code_reg;
   reg seeded_reg;
   reg [Order:1] hq_reg;
   reg signed [SampleW-1:0] he_reg[1:Order];
@@ -222,6 +243,9 @@ module mh_nlp_path #(
 
   // Working values
   reg [PowerW-1:0] ps_leak_reg;
+  reg [PowerW-1:0] base_reg;
+  reg snap_reg;
+  reg rise_reg;
   reg [SquareW-1:0] esq_reg;
   reg fq_reg;
   reg above_reg;
@@ -232,6 +256,7 @@ module mh_nlp_path #(
   reg [SmoothW-1:0] settled_shift_reg;
   reg [SmoothW-1:0] shift_reg;
   reg signed [DiffW-1:0] diff_reg;
+  reg signed [DiffW-1:0] base_diff_reg;
   // The background adds the shifted difference modulo 2^43 (PowerW bits).
   // The sum lies between bg and ps, so the top bit is not needed.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -295,10 +320,46 @@ module mh_nlp_path #(
   // Operand of the trial shift
   wire [SeenW-1:0] trial_span = seen_reg - TrialBase;
 
+  // Run thresholds on ps after its update and the level as the record found it
+  // Test 2*ps and 8*ps against Bf << 11 as ps >> 10 and ps >> 8 against Bf.
+  // Each pair agrees exactly, because Bf << 10 and Bf << 8 have no bits below
+  // 2^10 and 2^8.
+  wire ps_below_near = ({ps_reg, {NearShift{1'b0}}} < {{NearShift{1'b0}}, bg_reg}) ||
+      (ps_reg[PowerW-1:NearDropShift] < {{NearPadW{1'b0}}, fit_level_reg});
+  wire ps_below_far = ({ps_reg, {QualifyShift{1'b0}}} < {{QualifyShift{1'b0}}, bg_reg}) ||
+      (ps_reg[PowerW-1:LevelDropShift] < {{LevelPadW{1'b0}}, fit_level_reg});
+
+  // Excursion tests, on base as the record found it
+  // Test Bf << 11 against 8*base as Bf << 8 against base, exactly as above.
+  wire excursion = fq_reg && !seed;
+  wire ps_over_bg = ps_reg > bg_reg;
+  wire bg_within = {{AwayShift{1'b0}}, bg_reg} <= {ps_reg, {AwayShift{1'b0}}};
+  wire base_known = base_reg != {PowerW{1'b0}};
+  wire ps_over_base = ps_reg > base_reg;
+  wire ps_away = {{AwayShift{1'b0}}, ps_reg} > {base_reg, {AwayShift{1'b0}}};
+  wire bg_over_base = bg_reg > base_reg;
+  wire level_over_base = ({{QualifyShift{1'b0}}, bg_reg} > {base_reg, {QualifyShift{1'b0}}}) ||
+      ({{BasePadW{1'b0}}, fit_level_reg, {LevelDropShift{1'b0}}} > base_reg);
+
+  // Start, fall and end of an excursion
+  // A calm sample takes base from bg, which leaves 2*base above ps, so the
+  // start tests the base as found on the other samples. taken is set only
+  // while away, so the start and the fall exclude each other.
+  wire calm = excursion && !away_reg && !settle && !ps_over_bg && bg_within;
+  wire away_start = excursion && !away_reg && !calm && base_known && ps_away;
+  wire fall_start = excursion && taken_reg && !fall_reg && ps_below_far && level_over_base;
+  wire away_end = excursion && away_reg && !fall_start && !ps_over_base;
+  wire snap = fall_start || (away_end && (span_reg == SpanMax) && bg_over_base);
+
   // Hold test and seed limits of a far-quiet sample
-  wire held_next = !seed && (above_reg || (held_reg && !near_reg));
+  wire held_next = !seed && !fall_reg && (above_reg || (held_reg && !near_reg));
+  wire run_sample = fall_reg || (drop_reg && !away_reg);
   wire [LowW-1:0] run = rec_wideband ? RunWide : RunNarrow;
-  wire [StaleW-1:0] stale_last = rec_wideband ? StaleWide : StaleNarrow;
+  wire fall_end = fall_reg && (low_reg == run);
+  wire fall_again = fall_end && ({{QualifyShift{1'b0}}, ps_reg} > {bg_reg, {QualifyShift{1'b0}}});
+  wire seed_keep = fall_again || (stale_reg == StaleMax);
+  wire seed_start = (bg_reg[PowerW-1:SilenceW] == {(PowerW - SilenceW) {1'b0}}) ||
+      (!away_reg && (low_reg == run)) || seed_keep;
 
   // Drop the rounding remainders. Both mixes are convex, so the bits above
   // the sample only repeat its sign.
@@ -338,6 +399,35 @@ module mh_nlp_path #(
     end
   endfunction
 
+  // Clear every bit of a level below its nine leading bits
+  function [PowerW-1:0] lead_bits;
+    input [PowerW-1:0] value;
+    integer i;
+    begin
+      lead_bits = value;
+      for (i = 0; i < PowerW - BaseMantW; i = i + 1) begin
+        if (|(value >> (i + BaseMantW))) begin
+          lead_bits[i] = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  // Pack base as its leading bits and their shift
+  function [BaseCodeW-1:0] base_encode;
+    input [PowerW-1:0] value;
+    integer i;
+    begin
+      base_encode = {{BaseShiftW{1'b0}}, value[BaseMantW-1:0]};
+      for (i = BaseMantW; i < PowerW; i = i + 1) begin
+        if (value[i]) begin
+          base_encode = {i[BaseShiftW-1:0] - (BaseMantW[BaseShiftW-1:0] - 1'b1),
+                         value[i-:BaseMantW]};
+        end
+      end
+    end
+  endfunction
+
   // Step the noise generator sixteen times
   function [LfsrW-1:0] lfsr_advance;
     input [LfsrW-1:0] value;
@@ -361,6 +451,11 @@ module mh_nlp_path #(
           count_reg  <= load_data[CountLsb+:CountW];
           hq_reg     <= load_data[HqLsb+:Order];
           seeded_reg <= load_data[SeededLsb];
+          held_reg   <= load_data[HeldLsb];
+          away_reg   <= load_data[AwayLsb];
+          taken_reg  <= load_data[TakenLsb];
+          fall_reg   <= load_data[FallLsb];
+          span_reg   <= load_data[SpanLsb+:SpanW];
         end
         WordBackground: begin
           bg_reg <= load_data[PowerW-1:0];
@@ -369,11 +464,12 @@ module mh_nlp_path #(
         WordPower: begin
           ps_reg    <= load_data[PowerW-1:0];
           quiet_reg <= load_data[QuietLsb+:QuietW];
+          low_reg   <= load_data[LowLsb+:LowW];
         end
         WordLfsr: begin
-          lfsr_reg <= load_data[LfsrW-1:0];
-          w_reg    <= load_data[WeightWLsb+:WeightW];
-          low_reg  <= load_data[LowLsb+:LowW];
+          lfsr_reg      <= load_data[LfsrW-1:0];
+          w_reg         <= load_data[WeightWLsb+:WeightW];
+          base_code_reg <= load_data[BaseLsb+:BaseCodeW];
         end
         WordNoiseLow: begin
           for (k = 1; k <= NoiseLowTaps; k = k + 1) begin
@@ -386,7 +482,6 @@ module mh_nlp_path #(
           end
           seen_reg  <= load_data[SeenLsb+:SeenW];
           stale_reg <= load_data[StaleLsb+:StaleW];
-          held_reg  <= load_data[HeldLsb];
         end
         WordCoefLow: begin
           for (k = 1; k <= CoefLowTaps; k = k + 1) begin
@@ -420,6 +515,10 @@ module mh_nlp_path #(
       count_reg  <= {CountW{1'b0}};
       hq_reg     <= {Order{1'b0}};
       seeded_reg <= 1'b0;
+      if (away_reg && ((count_reg != {CountW{1'b0}}) || held_reg) &&
+          (span_reg != SpanMax)) begin
+        span_reg <= span_reg + 1'b1;
+      end
     end
 
     // Update the autocorrelations
@@ -445,38 +544,89 @@ module mh_nlp_path #(
     if (calc_valid && (step == CalcPower) && !rec_missing) begin
       ps_reg <= ps_leak_reg + {prod_reg[PowerW-PowerShift-1:0], {PowerShift{1'b0}}};
     end
+
+    // Follow an excursion above the background
+    if (calc_valid && (step == CalcExcursion)) begin
+      if (calm) begin
+        base_reg <= lead_bits(bg_reg);
+      end
+      if (away_start) begin
+        away_reg <= 1'b1;
+        span_reg <= {SpanW{1'b0}};
+      end
+      if (fall_start) begin
+        fall_reg <= 1'b1;
+        low_reg  <= {LowW{1'b0}};
+      end
+      if (away_end) begin
+        away_reg  <= 1'b0;
+        taken_reg <= 1'b0;
+        fall_reg  <= 1'b0;
+      end
+    end
+
+    // Hold the sample, and snap bg to base ahead of its step
     if (calc_valid && (step == CalcHeld) && fq_reg) begin
       held_reg <= held_next;
     end
+    if (calc_valid && (step == CalcSnap) && snap_reg) begin
+      bg_reg <= base_reg;
+    end
+
+    // Step bg, which does not rise while it falls back
     if (calc_valid && (step == CalcBackground)) begin
       if (fq_reg && seed) begin
         bg_reg <= ps_reg;
-      end else if (q_reg) begin
+      end else if (q_reg && !(fall_reg && rise_reg)) begin
         bg_reg <= bg_reg + shifted_reg[PowerW-1:0];
       end
-      if (fq_reg && settle) begin
+      if ((fq_reg && settle) || snap_reg) begin
         seeded_reg <= 1'b1;
       end
     end
 
-    // Count the run below the threshold and the samples since a qualifying one
-    // Neither count passes its limit, because reaching it restarts the seed,
-    // and a seed sample clears both.
+    // Count the run or the fall and the samples since a qualifying one
+    // Neither count passes its limit, because reaching it ends the fall or
+    // restarts the seed, and both clear the count.
     if (calc_valid && (step == CalcBackground) && fq_reg) begin
-      low_reg   <= drop_reg ? low_reg + 1'b1 : {LowW{1'b0}};
+      low_reg   <= run_sample ? low_reg + 1'b1 : {LowW{1'b0}};
       stale_reg <= q_reg ? {StaleW{1'b0}} : stale_reg + 1'b1;
     end
 
-    // Count far-quiet samples since the seed started
-    // Take the count one step after the background update, so that the zero
-    // test reads the new bg from its register rather than from the adder.
+    // End the fall and count far-quiet samples since the seed started
+    // Take the count one step after the background update, so that the tests
+    // read the new bg from its register rather than from the adder. A start by
+    // the stale limit or at the end of a fall keeps the excursion and base.
     if (calc_valid && (step == CalcSeen) && fq_reg) begin
-      if ((bg_reg[PowerW-1:SilenceW] == {(PowerW - SilenceW) {1'b0}}) || (low_reg == run) ||
-          (stale_reg == stale_last)) begin
-        seen_reg <= {SeenW{1'b0}};
+      if (fall_end) begin
+        fall_reg <= 1'b0;
+        low_reg  <= {LowW{1'b0}};
+      end
+      if (away_reg && (stale_reg == StaleMax)) begin
+        taken_reg <= 1'b1;
+      end
+      if (seed_start) begin
+        seen_reg  <= {SeenW{1'b0}};
+        stale_reg <= {StaleW{1'b0}};
+        low_reg   <= {LowW{1'b0}};
+        fall_reg  <= 1'b0;
+        if (!seed_keep) begin
+          away_reg  <= 1'b0;
+          taken_reg <= 1'b0;
+          base_reg  <= {PowerW{1'b0}};
+        end
       end else if (seen_reg != SeenMax) begin
         seen_reg <= seen_reg + 1'b1;
       end
+    end
+
+    // Unpack base for the record and pack it again after the seed count
+    if (calc_valid && (step == CalcBaseDecode)) begin
+      base_reg <= {{(PowerW - BaseMantW) {1'b0}}, base_code_reg[BaseMantW-1:0]} <<
+          base_code_reg[BaseMantW+:BaseShiftW];
+    end
+    if (calc_valid && (step == CalcBaseCode)) begin
+      base_code_reg <= base_encode(base_reg);
     end
 
     // Crossfade weights
@@ -568,19 +718,11 @@ module mh_nlp_path #(
               (rec_fit && !settle &&
               ({{BoundPadW{1'b0}}, ps_reg[PowerW-1:BoundShift]} > fit_level_reg));
           near_reg <= ({{NearShift{1'b0}}, ps_reg} <= {bg_reg, {NearShift{1'b0}}});
-          // Test 2*ps and 8*ps against Bf << 11 as ps >> 10 and ps >> 8 against
-          // Bf. Each pair agrees exactly, because Bf << 10 and Bf << 8 have no
-          // bits below 2^10 and 2^8.
-          if (trial) begin
-            drop_reg <= fq_reg && !seed &&
-                (({ps_reg, {NearShift{1'b0}}} < {{NearShift{1'b0}}, bg_reg}) ||
-                (ps_reg[PowerW-1:NearDropShift] < {{NearPadW{1'b0}}, fit_level_reg}));
-          end else begin
-            drop_reg <= fq_reg && !seed &&
-                (({ps_reg, {QualifyShift{1'b0}}} < {{QualifyShift{1'b0}}, bg_reg}) ||
-                (ps_reg[PowerW-1:LevelDropShift] < {{LevelPadW{1'b0}}, fit_level_reg}));
-          end
+          drop_reg <= fq_reg && !seed && (trial ? ps_below_near : ps_below_far);
+          snap_reg <= snap;
+          rise_reg <= snap ? ps_over_base : ps_over_bg;
           diff_reg <= $signed({1'b0, ps_reg}) - $signed({1'b0, bg_reg});
+          base_diff_reg <= $signed({1'b0, ps_reg}) - $signed({1'b0, base_reg});
           // Choose the shift a step ahead, so that a register drives the
           // amount of the barrel shift.
           shift_reg <= settle ? cfg_settle_smooth : settled_shift_reg;
@@ -588,7 +730,7 @@ module mh_nlp_path #(
         end
         CalcFeedFirst: begin
           q_reg <= fq_reg && (seed || !held_next);
-          shifted_reg <= diff_reg >>> shift_reg;
+          shifted_reg <= (snap_reg ? base_diff_reg : diff_reg) >>> shift_reg;
           feed_reg <= prod_reg[FeedW-1:0];
           feed_low_reg <= {{(FeedLowW - ProdLowW) {prod_low_reg[ProdLowW-1]}}, prod_low_reg} +
               FeedHalf;
@@ -677,6 +819,11 @@ module mh_nlp_path #(
         write_data[CountLsb+:CountW] = count_reg;
         write_data[HqLsb+:Order] = hq_reg;
         write_data[SeededLsb] = seeded_reg;
+        write_data[HeldLsb] = held_reg;
+        write_data[AwayLsb] = away_reg;
+        write_data[TakenLsb] = taken_reg;
+        write_data[FallLsb] = fall_reg;
+        write_data[SpanLsb+:SpanW] = span_reg;
       end
       WordBackground: begin
         write_data[PowerW-1:0] = bg_reg;
@@ -685,11 +832,12 @@ module mh_nlp_path #(
       WordPower: begin
         write_data[PowerW-1:0] = ps_reg;
         write_data[QuietLsb+:QuietW] = quiet_reg;
+        write_data[LowLsb+:LowW] = low_reg;
       end
       WordLfsr: begin
         write_data[LfsrW-1:0] = lfsr_reg;
         write_data[WeightWLsb+:WeightW] = w_reg;
-        write_data[LowLsb+:LowW] = low_reg;
+        write_data[BaseLsb+:BaseCodeW] = base_code_reg;
       end
       WordNoiseLow: begin
         for (lane = 1; lane <= NoiseLowTaps; lane = lane + 1) begin
@@ -703,7 +851,6 @@ module mh_nlp_path #(
         end
         write_data[SeenLsb+:SeenW] = seen_reg;
         write_data[StaleLsb+:StaleW] = stale_reg;
-        write_data[HeldLsb] = held_reg;
       end
       default: begin
         if (write_word <= WordAcfLast) begin

@@ -48,14 +48,24 @@ module mh_nlp_sva #(
     input wire                        storing,
     input wire [                31:0] shaped,
     input wire                        start_shaped,
-    input wire                        settle_sample,
+    input wire                        seeded_sample,
+    input wire                        excursion_step,
     input wire                        background_step,
     input wire                        seen_step,
     input wire                        shift_step,
     input wire                        held_step,
+    input wire                        record_mix,
     input wire [  `MH_NLP_SEEN_W-1:0] seen,
     input wire [ `MH_NLP_STALE_W-1:0] stale,
     input wire                        held,
+    input wire                        away,
+    input wire                        taken,
+    input wire                        fall,
+    input wire [  `MH_NLP_SPAN_W-1:0] span,
+    input wire                        snap,
+    input wire [ `MH_NLP_POWER_W-1:0] base,
+    input wire [                14:0] base_code,
+    input wire [ `MH_NLP_COUNT_W-1:0] block_count,
     input wire                        far_quiet,
     input wire                        qualify,
     input wire                        drop,
@@ -103,8 +113,10 @@ module mh_nlp_sva #(
   localparam [SeenW-1:0] SeedCount = 128;
   localparam [SeenW-1:0] SettleCount = 1023;
   localparam integer TrialBase = 1007;
-  localparam [StaleW-1:0] StaleNarrow = 32767;
-  localparam [StaleW-1:0] StaleWide = 65535;
+  localparam [StaleW-1:0] StaleMax = 16383;
+  localparam integer SpanW = `MH_NLP_SPAN_W;
+  localparam [SpanW-1:0] SpanMax = 31;
+  localparam integer BaseBits = 9;
   localparam integer SettleShiftMax = 4;
 
   integer                 word;
@@ -143,14 +155,48 @@ module mh_nlp_sva #(
   logic                   above_bound;
   logic                   held_expected;
   logic                   drop_expected;
-  logic   [   StaleW-1:0] stale_last;
   logic   [     LowW-1:0] low_run;
+  logic   [         63:0] base_wide;
+  logic   [         63:0] base_expected;
+  logic                   away_expected;
+  logic                   taken_expected;
+  logic                   fall_expected;
+  logic   [    SpanW-1:0] span_expected;
+  logic   [     LowW-1:0] low_expected;
+  logic                   snap_expected;
+  logic   [     LowW-1:0] low_count_expected;
+  logic                   fall_again;
+  logic                   seed_keep;
+  logic                   start_expected;
   integer                 shift_limit;
   logic   [  SmoothW-1:0] shift_expected;
   reg                     held_expected_reg;
   reg                     qualify_expected_reg;
   reg     [   PowerW-1:0] bg_before_reg;
   reg     [   StaleW-1:0] stale_expected_reg;
+  reg     [         63:0] base_expected_reg;
+  reg                     away_expected_reg;
+  reg                     taken_expected_reg;
+  reg                     fall_expected_reg;
+  reg     [    SpanW-1:0] span_expected_reg;
+  reg     [     LowW-1:0] low_expected_reg;
+  reg                     snap_expected_reg;
+  reg                     drop_expected_reg;
+  reg     [     LowW-1:0] low_count_expected_reg;
+  reg                     start_expected_reg;
+  reg                     seed_keep_reg;
+  reg                     away_before_reg;
+  reg                     taken_before_reg;
+  reg     [   PowerW-1:0] base_before_reg;
+  reg     [    SpanW-1:0] span_close_expected_reg;
+
+  // Clear every bit below the nine leading bits
+  function automatic logic [63:0] lead_of(logic [63:0] value);
+    for (int i = 63; i >= BaseBits; i--) begin
+      if (value[i]) return (value >> (i - BaseBits + 1)) << (i - BaseBits + 1);
+    end
+    return value;
+  endfunction
 
   always_comb begin
     ps_wide = 64'(ps);
@@ -161,7 +207,7 @@ module mh_nlp_sva #(
         (record_fit && (seen >= SettleCount) && ((ps_wide >> 14) > 64'(record_level)));
     if (!far_quiet) begin
       held_expected = held;
-    end else if (seed_sample) begin
+    end else if (seed_sample || fall) begin
       held_expected = 1'b0;
     end else if (above_bound) begin
       held_expected = 1'b1;
@@ -172,8 +218,41 @@ module mh_nlp_sva #(
     end
     run_value = (seen != SeenMax) ? 2 * ps_wide : 8 * ps_wide;
     drop_expected = far_quiet && !seed_sample && (run_value < level_wide);
-    stale_last = wideband ? StaleWide : StaleNarrow;
     low_run = wideband ? RunWide : RunNarrow;
+
+    // Excursion of a far-quiet sample, in the order of the specification
+    base_wide = 64'(base);
+    base_expected = base_wide;
+    away_expected = away;
+    taken_expected = taken;
+    fall_expected = fall;
+    span_expected = span;
+    low_expected = low;
+    snap_expected = 1'b0;
+    if (far_quiet && !seed_sample) begin
+      if (!away && (seen >= SettleCount) && (ps_wide <= bg_wide) && (bg_wide <= 2 * ps_wide))
+        base_expected = lead_of(bg_wide);
+      if (!away && (base_expected > 0) && (ps_wide > 2 * base_expected)) begin
+        away_expected = 1'b1;
+        span_expected = {SpanW{1'b0}};
+      end else if (taken && !fall && (8 * ps_wide < level_wide) &&
+                   (level_wide > 8 * base_expected)) begin
+        fall_expected = 1'b1;
+        low_expected = {LowW{1'b0}};
+        snap_expected = 1'b1;
+      end else if (away && (ps_wide <= base_expected)) begin
+        snap_expected = (span == SpanMax) && (bg_wide > base_expected);
+        away_expected = 1'b0;
+        taken_expected = 1'b0;
+        fall_expected = 1'b0;
+      end
+    end
+
+    // Run or fall count, the end of the fall and the seed start
+    low_count_expected = (fall || (drop && !away)) ? low + 1'b1 : {LowW{1'b0}};
+    fall_again = fall && (low == low_run) && (ps_wide > 8 * bg_wide);
+    seed_keep = fall_again || (stale == StaleMax);
+    start_expected = (bg_wide < 128) || (!away && (low == low_run)) || seed_keep;
     if (seen < SettleCount) begin
       shift_limit = SettleShiftMax;
     end else if (seen != SeenMax) begin
@@ -190,6 +269,22 @@ module mh_nlp_sva #(
     qualify_expected_reg <= far_quiet && (seed_sample || !held_expected);
     bg_before_reg <= bg;
     stale_expected_reg <= qualify ? {StaleW{1'b0}} : stale + 1'b1;
+    drop_expected_reg <= drop_expected;
+    base_expected_reg <= base_expected;
+    away_expected_reg <= away_expected;
+    taken_expected_reg <= taken_expected;
+    fall_expected_reg <= fall_expected;
+    span_expected_reg <= span_expected;
+    low_expected_reg <= low_expected;
+    snap_expected_reg <= snap_expected;
+    low_count_expected_reg <= low_count_expected;
+    start_expected_reg <= start_expected;
+    seed_keep_reg <= seed_keep;
+    away_before_reg <= away;
+    taken_before_reg <= taken;
+    base_before_reg <= base;
+    span_close_expected_reg <= (away && ((block_count != 0) || held) && (span != SpanMax)) ?
+        span + 1'b1 : span;
   end
 
   // Age the record
@@ -279,7 +374,7 @@ module mh_nlp_sva #(
     end
   end
 
-  // Track settling samples of each open block
+  // Track settling and snap samples of each open block
   // The flag is kept here rather than read from the context, so that the
   // check covers the packing of the seeded bit and its clear at the close.
   always @(posedge clk) begin
@@ -290,7 +385,7 @@ module mh_nlp_sva #(
       if (close_start) begin
         seeded_reg[refit_channel] <= 1'b0;
       end
-      if (settle_sample) begin
+      if (seeded_sample) begin
         seeded_reg[channel_reg] <= 1'b1;
       end
     end
@@ -376,24 +471,84 @@ module mh_nlp_sva #(
   a_done_when_hold_free :
   assert property (@(posedge clk) disable iff (!rst_n) (refit_done && refit_done_ok) |-> !hold_armed);
 
-  // Reaching run restarts the seed, so a sample below the threshold finds low under run
+  // Reaching run ends the fall or restarts the seed, so a sample that counts
+  // finds low under run
   a_low_within_run :
   assert property (@(posedge clk) disable iff (!rst_n) low_step |-> (low < low_run));
 
+  a_low_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (background_step && far_quiet) |=> (low == low_count_expected_reg));
+
   a_run_starts_seed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (seen_step && (low == low_run)) |=> (seen == {SeenW{1'b0}}));
+      (seen_step && !away && (low == low_run)) |=>
+      ((seen == {SeenW{1'b0}}) && (stale == {StaleW{1'b0}}) && (low == {LowW{1'b0}}) &&
+      !away && !taken && !fall));
+
+  a_silence_starts_seed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (seen_step && (bg[PowerW-1:SilenceW] == 0) && (stale != StaleMax)) |=>
+      ((seen == {SeenW{1'b0}}) && !away && !taken && !fall));
 
   // seen stays at 16383 unless the seed starts again
   a_seen_saturates :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (seen_step && (seen == SeenMax) && (bg[PowerW-1:SilenceW] != 0) && (low != low_run) &&
-      (stale != stale_last)) |=> (seen == SeenMax));
+      (seen_step && (seen == SeenMax) && (bg[PowerW-1:SilenceW] != 0) &&
+      !(!away && (low == low_run)) && (stale != StaleMax)) |=> (seen == SeenMax));
 
-  // A record after the settling samples leaves seeded alone
+  // A record after the settling samples leaves seeded alone unless it snaps bg
   a_settled_not_seeded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (background_step && (seen >= SettleCount) && !seeded) |=> !seeded);
+      (background_step && (seen >= SettleCount) && !seeded && !snap) |=> !seeded);
+
+  // Follow an excursion, on bg, base and the fit as the record found them
+  a_excursion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      excursion_step |=> ((64'(base) == base_expected_reg) && (away == away_expected_reg) &&
+      (taken == taken_expected_reg) && (fall == fall_expected_reg) &&
+      (span == span_expected_reg) && (low == low_expected_reg) && (snap == snap_expected_reg)));
+
+  // fall only follows a stale seed while away, and taken only lasts while away
+  a_excursion_nested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_calc |-> ((!fall || taken) && (!taken || away)));
+
+  // A snap sets bg to base ahead of the step of the record
+  a_snap_to_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (held_step && snap) |=> (bg == base_before_reg));
+
+  // bg does not rise while it falls back to base
+  a_fall_not_rising :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (background_step && fall) |=> (bg <= bg_before_reg));
+
+  // The fall ends after run far-quiet samples, and starts the seed again with
+  // ps still 9 dB above the new bg
+  a_fall_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (seen_step && fall && (low == low_run)) |=>
+      (!fall && (low == {LowW{1'b0}}) && ((seen == {SeenW{1'b0}}) == start_expected_reg)));
+
+  // A seed start clears base and ends the excursion, unless stale or the end
+  // of a fall started it
+  a_start_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seen_step |=> (((start_expected_reg && !seed_keep_reg) ?
+      ((base == {PowerW{1'b0}}) && !away && !taken) :
+      (base == base_before_reg)) && (!seed_keep_reg || (away == away_before_reg))));
+
+  // base keeps only its leading bits, and its packed form gives it back
+  a_base_packed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_mix |-> ((64'(base) == lead_of(64'(base))) &&
+      ((64'(base_code[8:0]) << base_code[14:9]) == 64'(base))));
+
+  // A close counts the blocks of an excursion, up to 31
+  a_span_at_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_start |=> (span == span_close_expected_reg));
 
   // Settling and trial samples clamp SMOOTH
   a_record_shift :
@@ -415,24 +570,26 @@ module mh_nlp_sva #(
 
   // The run uses the 3 dB threshold exactly on trial samples
   a_run_threshold :
-  assert property (@(posedge clk) disable iff (!rst_n) background_step |-> (drop == drop_expected));
+  assert property (@(posedge clk) disable iff (!rst_n) excursion_step |=> (drop == drop_expected_reg));
 
   // stale counts from the last qualifying sample and never passes last
   a_stale_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
       (background_step && far_quiet) |=> (stale == stale_expected_reg));
 
-  a_stale_within_last :
-  assert property (@(posedge clk) disable iff (!rst_n) record_calc |-> (stale <= stale_last));
+  // Reaching the limit restarts the seed and clears stale, and the excursion goes on
+  a_stale_below_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) background_step |-> (stale != StaleMax));
 
   a_stale_starts_seed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (seen_step && (stale == stale_last)) |=> (seen == {SeenW{1'b0}}));
+      (seen_step && (stale == StaleMax)) |=>
+      ((seen == {SeenW{1'b0}}) && (stale == {StaleW{1'b0}}) && (low == {LowW{1'b0}}) && !fall &&
+      (away == away_before_reg) && (taken == away_before_reg)));
 
-  // A far-quiet sample that finds stale at last is a seed sample
-  a_stale_last_seeded :
+  a_again_keeps_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (background_step && far_quiet && (stale == stale_last)) |-> (seed_sample && qualify));
+      (seen_step && fall_again) |=> ((seen == {SeenW{1'b0}}) && away && (taken == taken_before_reg)));
 
   // Bf is zero without a fit, and otherwise the level of the last stored fit
   a_level_without_fit :
@@ -492,6 +649,30 @@ module mh_nlp_sva #(
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> (!sout_wr_valid && !nlp_busy && !refit_start));
 
+  // Excursions, falls and stale starts
+  c_excursion_start :
+  cover property (@(posedge clk iff excursion_step) disable iff (!rst_n)
+      excursion_step && !away && away_expected);
+
+  c_return_snap :
+  cover property (@(posedge clk iff excursion_step) disable iff (!rst_n)
+      excursion_step && away && !away_expected && snap_expected);
+
+  c_fall_after_stale_seed :
+  cover property (@(posedge clk iff excursion_step) disable iff (!rst_n)
+      excursion_step && !fall && fall_expected);
+
+  c_fall_timeout :
+  cover property (@(posedge clk iff seen_step) disable iff (!rst_n)
+      seen_step && fall && (low == low_run));
+
+  c_stale_start_away :
+  cover property (@(posedge clk iff seen_step) disable iff (!rst_n)
+      seen_step && away && (stale == StaleMax));
+
+  c_fall_again :
+  cover property (@(posedge clk iff seen_step) disable iff (!rst_n) seen_step && fall_again);
+
 endmodule
 
 bind mh_nlp mh_nlp_sva #(
@@ -543,15 +724,25 @@ bind mh_nlp mh_nlp_sva #(
     .storing(state_reg == StStore),
     .shaped(shaped_reg),
     .start_shaped(start_shaped),
-    .settle_sample(u_path.calc_valid && (u_path.step == u_path.CalcBackground) &&
-        u_path.fq_reg && (u_path.seen_reg < `MH_NLP_SEEN_W'd1023)),
+    .seeded_sample(u_path.calc_valid && (u_path.step == u_path.CalcBackground) &&
+        ((u_path.fq_reg && (u_path.seen_reg < `MH_NLP_SEEN_W'd1023)) || u_path.snap_reg)),
+    .excursion_step(u_path.calc_valid && (u_path.step == u_path.CalcExcursion)),
     .background_step(u_path.calc_valid && (u_path.step == u_path.CalcBackground)),
     .seen_step(u_path.calc_valid && (u_path.step == u_path.CalcSeen) && u_path.fq_reg),
     .shift_step(u_path.calc_valid && (u_path.step == u_path.CalcFeedFirst)),
     .held_step(u_path.calc_valid && (u_path.step == u_path.CalcHeld)),
+    .record_mix(state_reg == StMix),
     .seen(u_path.seen_reg),
     .stale(u_path.stale_reg),
     .held(u_path.held_reg),
+    .away(u_path.away_reg),
+    .taken(u_path.taken_reg),
+    .fall(u_path.fall_reg),
+    .span(u_path.span_reg),
+    .snap(u_path.snap_reg),
+    .base(u_path.base_reg),
+    .base_code(u_path.base_code_reg),
+    .block_count(u_path.count_reg),
     .far_quiet(u_path.fq_reg),
     .qualify(u_path.q_reg),
     .drop(u_path.drop_reg),
@@ -562,7 +753,7 @@ bind mh_nlp mh_nlp_sva #(
     .smooth(cfg_nlp_background[7:0]),
     .shift(u_path.shift_reg),
     .low_step(u_path.calc_valid && (u_path.step == u_path.CalcBackground) &&
-        u_path.fq_reg && u_path.drop_reg),
+        u_path.fq_reg && u_path.run_sample),
     .low(u_path.low_reg),
     .refit_accept(refit_accept),
     .refit_done_level(refit_done_level),

@@ -12,8 +12,10 @@ package mh_ref_nlp_pkg;
   localparam longint unsigned SilentLevel = 64'd1 << 7;
   localparam int DropRun = 511;
   localparam int DropRunWide = 1023;
-  localparam int StaleNarrow = 32767;
-  localparam int StaleWide = 65535;
+  localparam int StaleLast = 16383;
+  localparam int QuietMax = 2047;
+  localparam int SpanLast = 31;
+  localparam int BaseBits = 9;
   localparam int TrialShiftBase = 4;
   localparam int TrialShiftOffset = 1007;
   localparam int FitLevelShift = 11;
@@ -119,6 +121,14 @@ package mh_ref_nlp_pkg;
       if (value[index]) return index;
     end
     return 0;
+  endfunction
+
+  // Clear every bit below the nine leading bits
+  function automatic longint unsigned mh_ref_nlp_lead(longint unsigned value);
+    int k;
+    if (value < (64'd1 << BaseBits)) return value;
+    k = mh_ref_nlp_msb(value) - (BaseBits - 1);
+    return (value >> k) << k;
   endfunction
 
   function automatic longint unsigned mh_ref_isqrt(longint unsigned value);
@@ -263,6 +273,11 @@ package mh_ref_nlp_pkg;
     bit held;
     bit seeded;
     int quiet;
+    longint unsigned base;
+    bit away;
+    bit taken;
+    bit fall;
+    int span;
     shortint he[Order+1];
     bit hq[Order+1];
     longint block[Order+1];
@@ -301,6 +316,11 @@ package mh_ref_nlp_pkg;
     longint trial_drop_seeds;
     longint deep_drop_seeds;
     longint stale_seeds;
+    longint away_starts;
+    longint return_snaps;
+    longint fall_snaps;
+    longint fall_timeouts;
+    longint again_seeds;
     longint seeded_blocks;
     int longest_low;
 
@@ -317,6 +337,11 @@ package mh_ref_nlp_pkg;
       trial_drop_seeds = 0;
       deep_drop_seeds = 0;
       stale_seeds = 0;
+      away_starts = 0;
+      return_snaps = 0;
+      fall_snaps = 0;
+      fall_timeouts = 0;
+      again_seeds = 0;
       seeded_blocks = 0;
       longest_low = 0;
       reset();
@@ -369,6 +394,11 @@ package mh_ref_nlp_pkg;
       held = 1'b0;
       seeded = 1'b0;
       quiet = 0;
+      base = 0;
+      away = 1'b0;
+      taken = 1'b0;
+      fall = 1'b0;
+      span = 0;
       foreach (he[i]) he[i] = 0;
       foreach (hq[i]) hq[i] = 1'b0;
       foreach (block[i]) block[i] = 0;
@@ -413,6 +443,7 @@ package mh_ref_nlp_pkg;
         pending = 1'b1;
         pending_fit = result;
       end
+      if (away && (count > 0 || held) && span < SpanLast) span++;
       foreach (block[i]) block[i] = 0;
       count = 0;
       foreach (hq[i]) hq[i] = 1'b0;
@@ -439,7 +470,9 @@ package mh_ref_nlp_pkg;
       bit start;
       int shift;
       int run;
-      int last;
+      bit snap;
+      bit again;
+      bit keep;
       bit drop;
       bit q;
       longint unsigned drop_level;
@@ -478,11 +511,12 @@ package mh_ref_nlp_pkg;
       if (!in.missing) begin
         square = longint'(e * e);
         ps = ps - (ps >> 6) + (square << PowerFraction);
-        quiet = in.far ? 0 : ((quiet < 65535) ? quiet + 1 : 65535);
+        quiet = in.far ? 0 : ((quiet < QuietMax) ? quiet + 1 : QuietMax);
         fq = quiet >= taps;
         seed = seen < FreshQuiet;
         settle = seen < SettleQuiet;
         trial = seen < TrialQuiet;
+        run = in.wideband ? DropRunWide : DropRun;
 
         // Shift of the record, which grows over the trial samples after the settling samples
         if (settle) shift = SettleShift;
@@ -491,11 +525,39 @@ package mh_ref_nlp_pkg;
         if (shift > smooth) shift = smooth;
         drop_level = (bg > (fit_level << FitLevelShift)) ? bg : fit_level << FitLevelShift;
 
+        // Follow an excursion above the background, and fall back to the level before it
+        snap = 1'b0;
+        again = 1'b0;
+        if (fq && !seed) begin
+          if (!away && !settle && ps <= bg && bg <= (ps << 1)) base = mh_ref_nlp_lead(bg);
+          if (!away && base > 0 && ps > (base << 1)) begin
+            away = 1'b1;
+            span = 0;
+            away_starts++;
+          end else if (taken && !fall && (ps << QualifyShift) < drop_level &&
+                       drop_level > (base << QualifyShift)) begin
+            bg = base;
+            fall = 1'b1;
+            low = 0;
+            snap = 1'b1;
+            fall_snaps++;
+          end else if (away && ps <= base) begin
+            if (span == SpanLast && bg > base) begin
+              bg = base;
+              snap = 1'b1;
+              return_snaps++;
+            end
+            away = 1'b0;
+            taken = 1'b0;
+            fall = 1'b0;
+          end
+        end
+
         // Hold the samples above the bound until ps is back within 3 dB
         above = ps > (bg << QualifyShift) ||
             (fit && !settle && (ps >> FitBoundShift) > fit_level);
         if (fq) begin
-          if (seed) held = 1'b0;
+          if (seed || fall) held = 1'b0;
           else if (above) held = 1'b1;
           else if (ps <= (bg << 1)) held = 1'b0;
         end
@@ -503,32 +565,52 @@ package mh_ref_nlp_pkg;
 
         // A trial sample is in the run 3 dB down, a later one 9 dB down
         run_power = trial ? ps << TrialShift : ps << QualifyShift;
-        drop = fq && !seed && run_power < drop_level;
+        drop = fq && !seed && !away && run_power < drop_level;
         if (fq && seed) begin
           bg = ps;
-        end else if (q) begin
+        end else if (q && !(fall && ps > bg)) begin
           difference = longint'(ps) - longint'(bg);
           bg = longint'(bg) + (difference >>> shift);
         end
         bg = bg & PowerMask;
 
-        // Count the run, the stale samples and the seed
+        // Count the run, the fall, the stale samples and the seed
         if (fq) begin
-          run = in.wideband ? DropRunWide : DropRun;
-          last = in.wideband ? StaleWide : StaleNarrow;
-          low = drop ? low + 1 : 0;
+          low = (fall || drop) ? low + 1 : 0;
+          if (fall && low == run) begin
+            fall = 1'b0;
+            low = 0;
+            again = ps > (bg << QualifyShift);
+            fall_timeouts++;
+          end
           stale = q ? 0 : stale + 1;
           if (low > longest_low) longest_low = low;
-          start = bg < SilentLevel || low == run || stale == last;
-          if (bg >= SilentLevel && low == run) begin
+          if (away && stale == StaleLast) taken = 1'b1;
+          keep = again || stale == StaleLast;
+          start = bg < SilentLevel || (!away && low == run) || keep;
+          if (bg >= SilentLevel && !away && low == run) begin
             drop_seeds++;
             if (trial) trial_drop_seeds++;
             else deep_drop_seeds++;
-          end else if (bg >= SilentLevel && stale == last) begin
+          end else if (bg >= SilentLevel && stale == StaleLast) begin
             stale_seeds++;
+          end else if (again) begin
+            again_seeds++;
           end
-          seen = start ? 0 : (seen < TrialQuiet) ? seen + 1 : TrialQuiet;
-          if (settle) seeded = 1'b1;
+          if (start) begin
+            seen = 0;
+            stale = 0;
+            low = 0;
+            fall = 1'b0;
+            if (!keep) begin
+              away = 1'b0;
+              taken = 1'b0;
+              base = 0;
+            end
+          end else begin
+            seen = (seen < TrialQuiet) ? seen + 1 : TrialQuiet;
+          end
+          if (settle || snap) seeded = 1'b1;
         end
         if (q) begin
           block[0] += e * e;

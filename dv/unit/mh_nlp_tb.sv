@@ -447,6 +447,11 @@ module mh_nlp_tb #(
     bit seeded;
     bit fit;
     longint unsigned fit_level;
+    longint unsigned base;
+    bit away;
+    bit taken;
+    bit fall;
+    int span;
   } background_t;
 
   localparam int SeedSamples = 128;
@@ -454,8 +459,10 @@ module mh_nlp_tb #(
   localparam int TrialSamples = 16383;
   localparam int RunNarrow = 511;
   localparam int RunWide = 1023;
-  localparam int StaleNarrowLimit = 32767;
-  localparam int StaleWideLimit = 65535;
+  localparam int StaleLimit = 16383;
+  localparam int QuietLimit = 2047;
+  localparam int SpanLimit = 31;
+  localparam int LeadBits = 9;
   localparam int TrialBase = 1007;
   localparam longint unsigned SilenceFloor = 128;
   localparam longint unsigned PowerLimit = (64'd1 << 43) - 1;
@@ -481,7 +488,19 @@ module mh_nlp_tb #(
   localparam int HitTrialShift = 16;
   localparam int HitRunNarrow = 17;
   localparam int HitRunWide = 18;
-  localparam int Hits = 19;
+  localparam int HitAwayStart = 19;
+  localparam int HitDropAway = 20;
+  localparam int HitReturnEarly = 21;
+  localparam int HitReturnSnap = 22;
+  localparam int HitStaleAway = 23;
+  localparam int HitFallSnap = 24;
+  localparam int HitFallNoRise = 25;
+  localparam int HitFallTimeout = 26;
+  localparam int HitFallAgain = 27;
+  localparam int HitNoBase = 28;
+  localparam int HitBaseDip = 29;
+  localparam int HitSpanIdle = 30;
+  localparam int Hits = 31;
 
   longint rule_hits[Hits];
 
@@ -490,6 +509,7 @@ module mh_nlp_tb #(
   bit record_below_bg[NUM_CHANNELS];
   bit record_below_fit[NUM_CHANNELS];
   bit record_start[NUM_CHANNELS];
+  bit record_snap[NUM_CHANNELS];
 
   function automatic string hit_name(int hit);
     case (hit)
@@ -503,8 +523,8 @@ module mh_nlp_tb #(
       HitWindowTrial: return "a sample 3 to 9 dB down at seen 16382";
       HitWindowAfter: return "a sample 3 to 9 dB down at seen 16383";
       HitSeenSaturated: return "seen held at 16383";
-      HitStaleNarrow: return "a narrowband seed at stale 32767";
-      HitStaleWide: return "a wideband seed at stale 65535";
+      HitStaleNarrow: return "a narrowband seed at stale 16383";
+      HitStaleWide: return "a wideband seed at stale 16383";
       HitTrialShift: return "a trial sample after the settling samples with its shift below SMOOTH";
       HitRunNarrow: return "a narrowband seed from a run of 511";
       HitRunWide: return "a wideband seed from a run of 1023";
@@ -512,6 +532,18 @@ module mh_nlp_tb #(
       HitStaleMissing: return "stale held by a missing sample";
       HitTrialSeed: return "a seed from a trial run";
       HitDeepSeed: return "a seed from a run 9 dB down";
+      HitAwayStart: return "an excursion started by ps above bg and 2*base";
+      HitDropAway: return "a sample below the run threshold left out of the run while away";
+      HitReturnEarly: return "an excursion ended before 31 blocks with bg above base";
+      HitReturnSnap: return "bg snapped to base at the end of an excursion of 31 blocks";
+      HitStaleAway: return "a seed at stale 16383 that kept the excursion";
+      HitFallSnap: return "bg fallen back to base after a seed took the excursion";
+      HitFallNoRise: return "a qualifying sample above bg kept out of bg in a fall";
+      HitFallTimeout: return "a fall ended after run far-quiet samples with ps within 9 dB of bg";
+      HitFallAgain: return "a seed started at the end of a fall with ps 9 dB above bg";
+      HitNoBase: return "a far-quiet sample with no excursion while base is 0";
+      HitBaseDip: return "a sample more than 3 dB below bg that left base alone";
+      HitSpanIdle: return "a block closed in an excursion with no qualifying or held sample";
       default: return "?";
     endcase
   endfunction
@@ -524,6 +556,14 @@ module mh_nlp_tb #(
       index++;
     end
     return index;
+  endfunction
+
+  // Clear every bit below the nine leading bits
+  function automatic longint unsigned lead_of(longint unsigned value);
+    int top;
+    if (value < (64'd1 << LeadBits)) return value;
+    top = top_bit(longint'(value)) - (LeadBits - 1);
+    return (value >> top) << top;
   endfunction
 
   function automatic background_t background_of(int channel);
@@ -540,6 +580,11 @@ module mh_nlp_tb #(
     state.seeded = model[channel].seeded;
     state.fit = model[channel].fit;
     state.fit_level = model[channel].fit_level;
+    state.base = model[channel].base;
+    state.away = model[channel].away;
+    state.taken = model[channel].taken;
+    state.fall = model[channel].fall;
+    state.span = model[channel].span;
     return state;
   endfunction
 
@@ -553,15 +598,15 @@ module mh_nlp_tb #(
 
   // Hold the model's background fields after a record to the bench's own reading of the rules
   function automatic void check_background(int channel, mh_ref_nlp_in_t in, background_t prior,
-                                           mh_ref_nlp_out_t out);
+                                           int prior_count, mh_ref_nlp_out_t out);
     background_t result;
     background_t predicted;
     longint unsigned level;
     longint unsigned fit_level;
     longint unsigned run_value;
+    longint unsigned bg_found;
     longint move;
     int taps;
-    int limit;
     int run;
     int smooth;
     int shift;
@@ -573,6 +618,11 @@ module mh_nlp_tb #(
     bit above_fit;
     bit qualify;
     bit in_window;
+    bit snap;
+    bit stale_start;
+    bit run_start;
+    bit again;
+    bit keep;
     string context_text;
 
     result = background_of(channel);
@@ -580,21 +630,26 @@ module mh_nlp_tb #(
     predicted.fit = result.fit;
     predicted.fit_level = result.fit_level;
     predicted.seeded = out.closed ? 1'b0 : prior.seeded;
+    if (out.closed && prior.away && prior.span < SpanLimit) begin
+      if (prior_count > 0 || prior.held) predicted.span = prior.span + 1;
+      else rule_hits[HitSpanIdle]++;
+    end
     taps = in.wideband ? MAX_TAPS : MAX_TAPS / 2;
-    limit = in.wideband ? StaleWideLimit : StaleNarrowLimit;
     run = in.wideband ? RunWide : RunNarrow;
     smooth = int'(active_cfg[channel].background[7:0]);
     record_drop[channel] = 1'b0;
     record_below_bg[channel] = 1'b0;
     record_below_fit[channel] = 1'b0;
     record_start[channel] = 1'b0;
+    record_snap[channel] = 1'b0;
     far_quiet = 1'b0;
     qualify = 1'b0;
+    snap = 1'b0;
 
     // Power and far-end count
     if (!in.missing) begin
       predicted.ps = prior.ps - (prior.ps >> 6) + (longint'(longint'(in.e) * longint'(in.e)) << 6);
-      predicted.quiet = in.far ? 0 : (prior.quiet < 65535) ? prior.quiet + 1 : 65535;
+      predicted.quiet = in.far ? 0 : (prior.quiet < QuietLimit) ? prior.quiet + 1 : QuietLimit;
       far_quiet = predicted.quiet >= taps;
     end
 
@@ -605,15 +660,48 @@ module mh_nlp_tb #(
       fit_level = prior.fit_level << FitShift;
       level = (prior.bg > fit_level) ? prior.bg : fit_level;
 
-      // Bound and hold
-      above_bg = predicted.ps > 8 * prior.bg;
+      // Excursion above bg, and the fall back to base after a seed took its level
+      bg_found = prior.bg;
+      if (!seed) begin
+        if (!prior.away && !settle && predicted.ps <= prior.bg) begin
+          if (prior.bg <= 2 * predicted.ps) predicted.base = lead_of(prior.bg);
+          else rule_hits[HitBaseDip]++;
+        end
+        if (!prior.away && predicted.base == 0 && predicted.ps > 0) rule_hits[HitNoBase]++;
+        if (!prior.away && predicted.base > 0 && predicted.ps > 2 * predicted.base) begin
+          predicted.away = 1'b1;
+          predicted.span = 0;
+          rule_hits[HitAwayStart]++;
+        end else if (prior.taken && !prior.fall && 8 * predicted.ps < level &&
+                     level > 8 * predicted.base) begin
+          predicted.bg = predicted.base;
+          predicted.fall = 1'b1;
+          predicted.low = 0;
+          snap = 1'b1;
+          rule_hits[HitFallSnap]++;
+        end else if (prior.away && predicted.ps <= predicted.base) begin
+          if (predicted.span == SpanLimit && prior.bg > predicted.base) begin
+            predicted.bg = predicted.base;
+            snap = 1'b1;
+            rule_hits[HitReturnSnap]++;
+          end else if (predicted.span < SpanLimit && prior.bg > predicted.base) begin
+            rule_hits[HitReturnEarly]++;
+          end
+          predicted.away = 1'b0;
+          predicted.taken = 1'b0;
+          predicted.fall = 1'b0;
+        end
+      end
+
+      // Bound and hold, on bg after a snap
+      above_bg = predicted.ps > 8 * predicted.bg;
       above_fit = prior.fit && !settle && (predicted.ps >> 14) > prior.fit_level;
-      if (seed) predicted.held = 1'b0;
+      if (seed || predicted.fall) predicted.held = 1'b0;
       else if (above_bg || above_fit) predicted.held = 1'b1;
-      else if (predicted.ps <= 2 * prior.bg) predicted.held = 1'b0;
+      else if (predicted.ps <= 2 * predicted.bg) predicted.held = 1'b0;
       qualify = seed || !predicted.held;
 
-      // Step of bg
+      // Step of bg, which does not rise in a fall
       if (settle) shift = 4;
       else if (trial) shift = 4 + top_bit(prior.seen - TrialBase);
       else shift = smooth;
@@ -621,23 +709,50 @@ module mh_nlp_tb #(
       else if (!settle && trial && shift < smooth) rule_hits[HitTrialShift]++;
       if (seed) begin
         predicted.bg = predicted.ps;
+      end else if (qualify && predicted.fall && predicted.ps > predicted.bg) begin
+        rule_hits[HitFallNoRise]++;
       end else if (qualify) begin
-        move = longint'(predicted.ps) - longint'(prior.bg);
-        predicted.bg = (longint'(prior.bg) + (move >>> shift)) & PowerLimit;
+        move = longint'(predicted.ps) - longint'(predicted.bg);
+        predicted.bg = (longint'(predicted.bg) + (move >>> shift)) & PowerLimit;
       end
 
-      // Run, stale count and seed start
+      // Run or fall, stale count and seed start
       run_value = trial ? 2 * predicted.ps : 8 * predicted.ps;
-      record_drop[channel] = !seed && run_value < level;
-      record_below_bg[channel] = run_value < prior.bg;
+      record_drop[channel] = !seed && !predicted.away && run_value < level;
+      record_below_bg[channel] = run_value < bg_found;
       record_below_fit[channel] = run_value < fit_level;
-      predicted.low = record_drop[channel] ? prior.low + 1 : 0;
+      if (!seed && predicted.away && run_value < level) rule_hits[HitDropAway]++;
+      predicted.low = (predicted.fall || record_drop[channel]) ? predicted.low + 1 : 0;
+      again = 1'b0;
+      if (predicted.fall && predicted.low == run) begin
+        predicted.fall = 1'b0;
+        predicted.low = 0;
+        again = predicted.ps > 8 * predicted.bg;
+        if (again) rule_hits[HitFallAgain]++;
+        else rule_hits[HitFallTimeout]++;
+      end
       predicted.stale = qualify ? 0 : prior.stale + 1;
-      record_start[channel] = predicted.bg < SilenceFloor || predicted.low == run ||
-          predicted.stale == limit;
-      if (record_start[channel]) predicted.seen = 0;
-      else if (prior.seen < TrialSamples) predicted.seen = prior.seen + 1;
-      if (settle) predicted.seeded = 1'b1;
+      stale_start = predicted.stale == StaleLimit;
+      keep = again || stale_start;
+      run_start = !predicted.away && predicted.low == run;
+      if (predicted.away && stale_start) predicted.taken = 1'b1;
+      record_start[channel] = predicted.bg < SilenceFloor || run_start || keep;
+      if (record_start[channel]) begin
+        if (stale_start && predicted.away) rule_hits[HitStaleAway]++;
+        if (!keep) begin
+          predicted.away = 1'b0;
+          predicted.taken = 1'b0;
+          predicted.base = 0;
+        end
+        predicted.seen = 0;
+        predicted.stale = 0;
+        predicted.low = 0;
+        predicted.fall = 1'b0;
+      end else if (prior.seen < TrialSamples) begin
+        predicted.seen = prior.seen + 1;
+      end
+      if (settle || snap) predicted.seeded = 1'b1;
+      record_snap[channel] = snap;
 
       // Count the cases that decide each rule
       if (!seed && above_bg) rule_hits[HitAboveBg]++;
@@ -646,21 +761,20 @@ module mh_nlp_tb #(
         if (prior.fit && settle) rule_hits[HitFitInSettling]++;
         if (!prior.fit && !settle) rule_hits[HitFitWithoutFit]++;
       end
-      if (!seed && !above_bg && !above_fit && prior.held) begin
+      if (!seed && !predicted.fall && !above_bg && !above_fit && prior.held) begin
         if (predicted.held) rule_hits[HitHeldKept]++;
         else rule_hits[HitHeldReleased]++;
       end
       if (!qualify) rule_hits[HitBgKept]++;
-      in_window = !seed && 2 * predicted.ps < level && 8 * predicted.ps >= level;
+      in_window = !seed && !predicted.away && 2 * predicted.ps < level && 8 * predicted.ps >= level;
       if (in_window && prior.seen == TrialSamples - 1) rule_hits[HitWindowTrial]++;
       if (in_window && prior.seen == TrialSamples) rule_hits[HitWindowAfter]++;
       if (prior.seen == TrialSamples && !record_start[channel]) rule_hits[HitSeenSaturated]++;
-      if (predicted.stale == limit && predicted.bg >= SilenceFloor &&
-          predicted.low != run) begin
+      if (stale_start && predicted.bg >= SilenceFloor && !run_start && !again) begin
         if (in.wideband) rule_hits[HitStaleWide]++;
         else rule_hits[HitStaleNarrow]++;
       end
-      if (predicted.low == run && predicted.bg >= SilenceFloor) begin
+      if (run_start && predicted.bg >= SilenceFloor) begin
         if (trial) rule_hits[HitTrialSeed]++;
         else rule_hits[HitDeepSeed]++;
         if (in.wideband) rule_hits[HitRunWide]++;
@@ -673,15 +787,20 @@ module mh_nlp_tb #(
 
     // Compare every field
     context_text = $sformatf(
-        "ps %0d, bg %0d, Bf %0d, fit %0d, seen %0d, held %0d, e %0d, far %0d, missing %0d",
-        predicted.ps, prior.bg, prior.fit_level, prior.fit, prior.seen,
-        prior.held, in.e, in.far, in.missing);
+        "ps %0d, bg %0d, base %0d, Bf %0d, fit %0d, seen %0d, held %0d, away %0d, taken %0d, fall %0d, span %0d, low %0d, e %0d, far %0d, missing %0d",
+        predicted.ps, prior.bg, prior.base, prior.fit_level, prior.fit, prior.seen, prior.held,
+        prior.away, prior.taken, prior.fall, prior.span, prior.low, in.e, in.far, in.missing);
     check_field(channel, "ps", longint'(result.ps), longint'(predicted.ps), context_text);
     check_field(channel, "quiet", result.quiet, predicted.quiet, context_text);
     check_field(channel, "far-quiet", longint'(out.far_quiet), longint'(far_quiet), context_text);
     check_field(channel, "held", longint'(result.held), longint'(predicted.held), context_text);
     check_field(channel, "qualify", longint'(out.qualified), longint'(qualify), context_text);
     check_field(channel, "bg", longint'(result.bg), longint'(predicted.bg), context_text);
+    check_field(channel, "base", longint'(result.base), longint'(predicted.base), context_text);
+    check_field(channel, "away", longint'(result.away), longint'(predicted.away), context_text);
+    check_field(channel, "taken", longint'(result.taken), longint'(predicted.taken), context_text);
+    check_field(channel, "fall", longint'(result.fall), longint'(predicted.fall), context_text);
+    check_field(channel, "span", result.span, predicted.span, context_text);
     check_field(channel, "low", result.low, predicted.low, context_text);
     check_field(channel, "stale", result.stale, predicted.stale, context_text);
     check_field(channel, "seen", result.seen, predicted.seen, context_text);
@@ -701,6 +820,7 @@ module mh_nlp_tb #(
     int v_before;
     int w_before;
     background_t prior;
+    int prior_count;
     channel = flight.channel;
     in_flight = 1'b1;
     taken_cycle = cycle;
@@ -720,8 +840,9 @@ module mh_nlp_tb #(
     v_before = model[channel].v;
     w_before = model[channel].w;
     prior = background_of(channel);
+    prior_count = model[channel].fresh ? 0 : model[channel].count;
     model[channel].record(flight.in, active_cfg[channel], item.out);
-    check_background(channel, flight.in, prior, item.out);
+    check_background(channel, flight.in, prior, prior_count, item.out);
     record_out[channel] = item.out;
 
     // Weights that move with a zero step
@@ -1282,28 +1403,45 @@ module mh_nlp_tb #(
       if (enabled[c] && wideband[c]) offer(plan_record(c, 1'b1), gap_max);
   endtask
 
-  // Seeds that a run or the stale limit started and blocks that held a seed sample
+  // Seeds that a run or the stale limit started, blocks that held a seed or snap sample, and
+  // excursions
   function automatic string seed_figures(int first, int count);
     longint trial_drops;
     longint deep_drops;
     longint stale;
     longint blocks;
+    longint excursions;
+    longint returns;
+    longint falls;
+    longint timeouts;
+    longint agains;
     int longest;
     trial_drops = 0;
     deep_drops = 0;
     stale = 0;
     blocks = 0;
+    excursions = 0;
+    returns = 0;
+    falls = 0;
+    timeouts = 0;
+    agains = 0;
     longest = 0;
     for (int c = first; c < first + count; c++) begin
       trial_drops += model[c].trial_drop_seeds;
       deep_drops += model[c].deep_drop_seeds;
       stale += model[c].stale_seeds;
       blocks += model[c].seeded_blocks;
+      excursions += model[c].away_starts;
+      returns += model[c].return_snaps;
+      falls += model[c].fall_snaps;
+      timeouts += model[c].fall_timeouts;
+      agains += model[c].again_seeds;
       if (model[c].longest_low > longest) longest = model[c].longest_low;
     end
     return $sformatf(
-        "seeds started by a run %0d (%0d trial runs, %0d runs 9 dB down), by the stale limit %0d, longest run %0d samples, blocks with a seed sample %0d",
-        trial_drops + deep_drops, trial_drops, deep_drops, stale, longest, blocks);
+        "seeds started by a run %0d (%0d trial runs, %0d runs 9 dB down), by the stale limit %0d, longest run %0d samples, blocks with a seed or snap sample %0d, excursions %0d, snaps at their end %0d, falls to base %0d, falls ended after the run %0d (%0d starting the seed again)",
+        trial_drops + deep_drops, trial_drops, deep_drops, stale, longest, blocks, excursions,
+        returns, falls, timeouts, agains);
   endfunction
 
   task automatic progress(string phase);
@@ -1391,6 +1529,10 @@ module mh_nlp_tb #(
   localparam int StepSettle = 11;
   localparam int StepPause = 12;
   localparam int StepBurst = 13;
+  localparam int StepLower = 14;
+  localparam int StepRaise = 15;
+  localparam int StepLift = 16;
+  localparam int StepHold = 17;
 
   // What is laid over a run
   localparam int BreakNone = 0;
@@ -1428,6 +1570,7 @@ module mh_nlp_tb #(
   bit run_held_far;
   bit run_held_missing;
   bit run_burst;
+  bit run_seed_open;
   int run_samples[RuleChannels][Sources];
   bit run_fitted[RuleChannels];
   bit run_unfitted[RuleChannels];
@@ -1456,15 +1599,25 @@ module mh_nlp_tb #(
   int stale_missing_records[RuleChannels];
   bit stale_seeded[RuleChannels];
 
+  // Excursions of the stale channels after their seed
+  bit stale_fell[RuleChannels];
+  bit stale_again[RuleChannels];
+  bit stale_timed_out[RuleChannels];
+  localparam int LowerFrames = 1500;
+  localparam int HoldFrames = 4000;
+  localparam int LiftFrames = 400;
+
   // Held runs on the rule channels, the boundary of the trial samples and the bursts
   bit held_open[RuleChannels];
   longint unsigned held_bg[RuleChannels];
   longint holds_opened;
   longint holds_released;
   longint holds_ended_by_seed;
+  longint holds_ended_by_fall;
   int bursts_left;
   bit boundary_trial_seen;
   bit boundary_after_seen;
+  bit boundary_snapped;
   longint saturated_records;
 
   function automatic real db_of(longint unsigned value, longint unsigned reference);
@@ -1473,7 +1626,7 @@ module mh_nlp_tb #(
   endfunction
 
   function automatic int limit_of(int index);
-    return wideband[rule_channel[index]] ? StaleWideLimit : StaleNarrowLimit;
+    return StaleLimit;
   endfunction
 
   function automatic int run_of(int index);
@@ -1548,11 +1701,12 @@ module mh_nlp_tb #(
       StepTalk, StepTail: plan.in.far = 1'b1;
       StepSilence: value = 0.0;
 
-      // Put a sample about 40 times the background's rms on the first far-quiet sample after the
-      // seed, so that it sets held. The background 20 dB up then keeps ps above 2*bg.
+      // Put a sample about 40 times the background's rms on the first far-quiet sample once
+      // the settling samples have set base, so that it sets held and starts an excursion. The
+      // background 20 dB up then keeps ps above 2*bg.
       StepWait: begin
-        if (index != BoundaryIndex && !model[channel].fresh &&
-            model[channel].seen == SeedSamples && model[channel].quiet + 1 >= taps) begin
+        if (index != BoundaryIndex && settled(channel) && model[channel].base != 0 &&
+            model[channel].quiet + 1 >= taps) begin
           value = 40.0 * rule_level[index];
           rule_impulse[index] = 1'b1;
         end
@@ -1583,14 +1737,14 @@ module mh_nlp_tb #(
               aim_holds++;
             end
           end
-          // A burst 10 dB above the speech, then the run held at 511 so that the close lands on
-          // the first seed sample
+          // A burst 10 dB above the speech, then the records after the seed held back so that
+          // the close lands on the first seed sample
           BreakSpeech: begin
             if (low >= run_hold_at && run_hold_left > 0) begin
               value += 3.0 * rule_speech[index] * gauss();
               run_hold_left--;
               run_burst = 1'b1;
-            end else if (low == run_of(index) && !model[channel].closes_now()) begin
+            end else if (run_seed_open && !model[channel].closes_now()) begin
               plan.in.missing = 1'b1;
               aim_holds++;
             end
@@ -1621,18 +1775,24 @@ module mh_nlp_tb #(
                                      mh_ref_nlp_out_t out);
     int channel;
     longint unsigned ps;
+    longint unsigned bound_bg;
     channel = rule_channel[index];
     if (plan.in.missing || !out.far_quiet) return;
     ps = model[channel].ps;
+
+    // A snap tests the bound on base
+    bound_bg = record_snap[channel] ? model[channel].bg : prior.bg;
     if (!prior.held && model[channel].held) begin
       held_open[index] = 1'b1;
-      held_bg[index] = prior.bg;
+      held_bg[index] = model[channel].bg;
       holds_opened++;
       if (out.qualified) fail($sformatf("channel %0d: the sample that set held qualified", channel));
-      if (ps <= 8 * prior.bg && !(prior.fit && prior.seen >= SettleSamples &&
-                                   (ps >> 14) > prior.fit_level))
+      if (ps <= 8 * bound_bg && !(prior.fit && prior.seen >= SettleSamples &&
+                                  (ps >> 14) > prior.fit_level))
         fail($sformatf("channel %0d: held set by a sample %.2f dB above bg, below both bounds",
-                       channel, db_of(ps, prior.bg)));
+                       channel, db_of(ps, bound_bg)));
+    end else if (held_open[index] && model[channel].held && record_snap[channel]) begin
+      held_bg[index] = model[channel].bg;
     end else if (held_open[index] && model[channel].held) begin
       if (out.qualified) fail($sformatf("channel %0d: a held sample qualified", channel));
       if (model[channel].bg != held_bg[index]) begin
@@ -1647,6 +1807,8 @@ module mh_nlp_tb #(
       held_open[index] = 1'b0;
       if (prior.seen < SeedSamples) begin
         holds_ended_by_seed++;
+      end else if (model[channel].fall) begin
+        holds_ended_by_fall++;
       end else begin
         holds_released++;
         if (ps > 2 * held_bg[index]) begin
@@ -1668,7 +1830,9 @@ module mh_nlp_tb #(
     bit first_seed;
     channel = rule_channel[index];
     seeded = model[channel].drop_seeds != seeds_before;
-    first_seed = prior.low == run_of(index) && !plan.in.missing;
+    first_seed = run_seed_open && !plan.in.missing;
+    if (seeded) run_seed_open = 1'b1;
+    else if (!plan.in.missing) run_seed_open = 1'b0;
 
     // Check the fit bound on the speech, which is waived in the settling samples and with no fit
     if (rule_step[index] == StepSpeech && out.far_quiet && prior.seen >= SeedSamples) begin
@@ -1703,9 +1867,9 @@ module mh_nlp_tb #(
 
     // End the run
     if (seeded) begin
-      if (model[channel].low != run_of(index))
-        fail($sformatf("channel %0d: model started a seed with low at %0d", channel,
-                       model[channel].low));
+      if (prior.low != run_of(index) - 1 || model[channel].low != 0)
+        fail($sformatf("channel %0d: model started a seed from low %0d and left low at %0d",
+                       channel, prior.low, model[channel].low));
       if (run_held_far) seeds_through_far++;
       if (run_held_missing) seeds_through_missing++;
       if (out.closed) closes_on_run_end++;
@@ -1795,6 +1959,9 @@ module mh_nlp_tb #(
         if (rule_impulse[index]) begin
           if (out.qualified) fail($sformatf("channel %0d: the sample 40 times the background qualified",
                                             channel));
+          if (!model[channel].away)
+            fail($sformatf("channel %0d: the sample 40 times the background started no excursion",
+                           channel));
           rule_step[index] = StepRise;
           rule_gain[index] = 10.0;
           stale_count[index] = 1;
@@ -1842,10 +2009,41 @@ module mh_nlp_tb #(
           end
         end
       end
+      // Once the settling samples are over, lower the background to 4 dB above its level before
+      // the excursion. The seed took the excursion, and bg follows ps too slowly to stay within
+      // 9 dB of it, so bg falls back to base. The first fall meets a rise to 18 dB, which starts
+      // the seed again at its end. The second fall ends with ps 4 dB above base.
       StepAfter: begin
-        if (plan.subframe == 1'b0 && --rule_left[index] == 0) begin
+        if (plan.subframe == 1'b0 && settled(channel) && --rule_left[index] == 0) begin
+          rule_step[index] = StepLower;
+          rule_gain[index] = 10.0 ** (4.0 / 20.0);
+          rule_left[index] = LowerFrames;
+        end
+      end
+      StepLower: begin
+        if (!stale_fell[index] && model[channel].fall) begin
+          stale_fell[index] = 1'b1;
+          rule_step[index] = StepRaise;
+          rule_gain[index] = 10.0 ** (18.0 / 20.0);
+          rule_left[index] = LowerFrames;
+        end else if (stale_fell[index] && !stale_timed_out[index] && prior.fall &&
+                     !model[channel].fall) begin
+          stale_timed_out[index] = model[channel].away && model[channel].seen != 0;
+          rule_left[index] = draw_range(60, 120);
+        end else if (plan.subframe == 1'b0 && --rule_left[index] == 0) begin
           rule_step[index] = StepTail;
           rule_left[index] = draw_range(40, 120);
+        end
+      end
+      StepRaise: begin
+        if (prior.fall && !model[channel].fall) begin
+          stale_again[index] = model[channel].away && model[channel].taken &&
+              model[channel].seen == 0;
+          rule_step[index] = StepAfter;
+          rule_left[index] = draw_range(150, 300);
+        end else if (plan.subframe == 1'b0 && --rule_left[index] == 0) begin
+          rule_step[index] = StepAfter;
+          rule_left[index] = draw_range(150, 300);
         end
       end
       StepTail: begin
@@ -1875,7 +2073,8 @@ module mh_nlp_tb #(
         prior.seen >= SeedSamples) begin
       if (prior.seen < TrialSamples) below = 2 * model[channel].ps < level;
       else below = 8 * model[channel].ps < level;
-      if (model[channel].low != (below ? prior.low + 1 : 0))
+      // The sample that completes the run starts the seed, which clears low
+      if (model[channel].low != ((below && prior.low + 1 < run_of(index)) ? prior.low + 1 : 0))
         fail($sformatf("channel %0d: a sample %.2f dB down at seen %0d took low from %0d to %0d",
                        channel, down, prior.seen, prior.low, model[channel].low));
     end
@@ -1946,8 +2145,12 @@ module mh_nlp_tb #(
       StepPause: begin
         if (plan.subframe == 1'b0 && rule_left[index] > 0) rule_left[index]--;
         if (rule_left[index] == 0 && bursts_left == 0) begin
-          rule_step[index] = StepTail;
-          rule_left[index] = draw_range(40, 120);
+          // SMOOTH 0 would keep base at bg, so the rise waits for a setting that lets bg lag
+          if (active_cfg[channel].background[7:0] >= 8'd8) begin
+            rule_step[index] = StepLift;
+            rule_gain[index] = rule_gain[index] * 10.0 ** (6.0 / 20.0);
+            rule_left[index] = LiftFrames;
+          end
         end else if (rule_left[index] == 0 && settled(channel)) begin
           rule_step[index] = StepBurst;
           rule_left[index] = draw_range(20, 60);
@@ -1958,6 +2161,42 @@ module mh_nlp_tb #(
         if (plan.subframe == 1'b0 && --rule_left[index] == 0) begin
           rule_step[index] = StepPause;
           rule_left[index] = draw_range(170, 260);
+        end
+      end
+
+      // Raise the background by 6 dB, which starts an excursion that qualifies and holds no
+      // sample, then lay far-end talk over more than two blocks of it, so that a block closes in
+      // the excursion with no qualifying or held sample. bg follows the rise, and once 31 blocks
+      // have counted, the background drops 3 dB below its level before the rise, which ends
+      // the excursion and sets bg back to base.
+      StepLift: begin
+        if (model[channel].away || (plan.subframe == 1'b0 && --rule_left[index] == 0)) begin
+          if (!model[channel].away || model[channel].held)
+            fail($sformatf("channel %0d: a rise of 6 dB started no excursion, or held a sample",
+                           channel));
+          rule_step[index] = StepTalk;
+          rule_left[index] = draw_range(200, 300);
+        end
+      end
+      StepTalk: begin
+        if (plan.subframe == 1'b0 && --rule_left[index] == 0) begin
+          rule_step[index] = StepHold;
+          rule_left[index] = HoldFrames;
+        end
+      end
+      StepHold: begin
+        if (model[channel].span == SpanLimit && rule_left[index] > 160) rule_left[index] = 160;
+        if (plan.subframe == 1'b0 && --rule_left[index] == 0) begin
+          rule_step[index] = StepAfter;
+          rule_gain[index] = rule_gain[index] / 10.0 ** (9.0 / 20.0);
+          rule_left[index] = HoldFrames;
+        end
+      end
+      StepAfter: begin
+        if (!model[channel].away) boundary_snapped = record_snap[channel];
+        if (!model[channel].away || (plan.subframe == 1'b0 && --rule_left[index] == 0)) begin
+          rule_step[index] = StepTail;
+          rule_left[index] = draw_range(40, 120);
         end
       end
       StepTail: begin
@@ -2049,6 +2288,7 @@ module mh_nlp_tb #(
       rule_restart[i] = 1'b0;
       end_run(i, 1'b0);
       held_open[i] = 1'b0;
+      if (i == RunIndex) run_seed_open = 1'b0;
     end
     strobe(restart, next_enable, next_gate, next_ramp, next_back, next_cng, draw_range(0, 8));
 
@@ -2116,6 +2356,9 @@ module mh_nlp_tb #(
       stale_far_records[i] = 0;
       stale_missing_records[i] = 0;
       stale_seeded[i] = 1'b0;
+      stale_fell[i] = 1'b0;
+      stale_again[i] = 1'b0;
+      stale_timed_out[i] = 1'b0;
       clear_run(i);
       restart[channel] = 1'b1;
       next_enable[channel] = 1'b1;
@@ -2141,19 +2384,22 @@ module mh_nlp_tb #(
     holds_opened = 0;
     holds_released = 0;
     holds_ended_by_seed = 0;
+    holds_ended_by_fall = 0;
     bursts_left = 0;
     boundary_trial_seen = 1'b0;
     boundary_after_seen = 1'b0;
+    boundary_snapped = 1'b0;
     saturated_records = 0;
     capture_fit = 1'b0;
     rule_frames = 0;
     rule_records = 0;
     run_cycle = 0;
     run_burst = 1'b0;
+    run_seed_open = 1'b0;
     start_speech(RunIndex, 40, 160);
 
     // Use the reset settings with a fast attack, so that gated records play the fitted noise,
-    // and quick results, because the stale runs need 4 s of far-quiet samples
+    // and quick results, because the stale runs need 16,383 far-quiet samples
     next_gate = 32'h0400_1200;
     next_ramp = 32'h0800_4000;
     next_back = 32'h0040_0008;
@@ -2302,12 +2548,17 @@ module mh_nlp_tb #(
     $display("background rules: runs broken by speech %0d, restarted %0d, blocks closed on the 511th run sample %0d and on the first seed sample after it %0d, %0d records held for them",
              runs_broken_by_speech, runs_restarted, closes_on_run_end, closes_on_first_seed,
              aim_holds);
-    $display("background rules: held runs %0d, released within 3 dB %0d, ended by a seed %0d, %0d records at seen 16383 after the trial samples",
-             holds_opened, holds_released, holds_ended_by_seed, saturated_records);
+    $display("background rules: held runs %0d, released within 3 dB %0d, ended by a seed %0d, ended by a fall %0d, %0d records at seen 16383 after the trial samples",
+             holds_opened, holds_released, holds_ended_by_seed, holds_ended_by_fall,
+             saturated_records);
+    $display("background rules: channel %0d, bg set back to base at the end of an excursion of 31 blocks %0d",
+             rule_channel[BoundaryIndex], boundary_snapped);
     for (int i = StaleNarrowIndex; i <= StaleWideIndex; i++) begin
       $display("background rules: channel %0d, stale run of %0d far-quiet samples %s, %0d records of far-end activity and %0d missing in it",
                rule_channel[i], stale_count[i], stale_seeded[i] ? "seeded" : "not seeded",
                stale_far_records[i], stale_missing_records[i]);
+      $display("background rules: channel %0d, after the seed: fall to base %0d, seed started again at its end %0d, fall ended after run samples %0d",
+               rule_channel[i], stale_fell[i], stale_again[i], stale_timed_out[i]);
     end
     for (int i = 0; i < RuleChannels; i++) begin
       $display("background rules: channel %0d, seeds from trial runs %0d, from runs 9 dB down %0d, from the stale limit %0d, blocks with a seed sample %0d",
@@ -2335,9 +2586,14 @@ module mh_nlp_tb #(
       if (!stale_seeded[i] || stale_far_records[i] == 0 || stale_missing_records[i] == 0)
         fail($sformatf("channel %0d: no stale run held by far-end activity and missing samples reached its seed",
                        rule_channel[i]));
+      if (!stale_fell[i] || !stale_again[i] || !stale_timed_out[i])
+        fail($sformatf("channel %0d: the background after the stale seed did not fall to base, start the seed again and end a fall",
+                       rule_channel[i]));
     end
     if (!boundary_trial_seen || !boundary_after_seen)
       fail("the boundary channel never reached the end of its trial samples in the dip");
+    if (!boundary_snapped)
+      fail("the boundary channel did not set bg back to base at the end of an excursion of 31 blocks");
     $display("port timing checked on %0d records, %0d sixth-order refits and %0d fit stores, %0d of them against a restart",
              timing_checked, exact_refits, stores_checked, restarts_in_store);
     $display("results in the cycle of rec_taken: far %0d, detector %0d, tone %0d",

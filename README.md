@@ -295,23 +295,33 @@ corruption of data or a hang.
   more than 2 dB from the long-term power of such a background 26% of the
   time at SMOOTH 8 (5.4% when averaged over 0.2 s). No change that gives a
   margin on every seed has been found yet.
-- Near-end speech that goes on for 4 s without a pause of about 46 ms
-  (narrowband, 23 ms wideband, after speech 25 dB above the background)
-  reaches the `stale` limit, and the seed takes it for the background. The
-  trial run takes the background again 64 ms after the speech stops, but a
-  far-end turn that begins before then plays comfort noise at the speech level
-  for its length (design review B12). Found in a model of the specification
-  with a limit of 2 s; no test of the list covers it.
 - Near-end speech less than 9 dB above the background qualifies and moves
-  `bg` with the shift SMOOTH. In the selftest, 0.4 s of speech 6 dB above a
-  background settled for 1 s leaves the narrowband comfort noise +1.83 to
-  +1.88 dB above the background at SMOOTH 16, 0.12 dB inside the target.
-- At SMOOTH 8 or below, near-end speech whose level rises as slowly as a
-  syllable envelope (4 Hz, valleys 15 dB deep) is followed by `bg` within the
-  bound, so a far-end turn 50 to 100 ms after 1 s of such speech 12 to 15 dB
-  above the background got comfort noise 7 to 12 dB too loud in a model of the
-  specification (design review B13). SMOOTH 10 or more keeps it out. The
-  tests use speech bursts of white noise, which start abruptly.
+  `bg` with the shift SMOOTH until the excursion ends. In the selftest, 0.4 s
+  of speech 6 dB above a background settled for 1 s leaves the narrowband
+  comfort noise +0.83 to +0.91 dB above the background at SMOOTH 16.
+- At SMOOTH 6 or below, `bg` follows the onsets of syllables so closely that
+  `ps` seldom rises 3 dB above `base`, so the excursion that would return the
+  level to `base` does not last 31 blocks. A far-end turn 50 ms after 1 s of
+  speech with a syllable envelope (4 Hz, valleys 15 dB deep, peaks 15 dB above
+  a -45 dBm0 background) gets comfort noise +3.0 to +3.7 dB above the
+  background at SMOOTH 4 and 6 on the reference model at 512 and 1,024 taps
+  (four seeds), and is within 2 dB 100 ms after the speech and at SMOOTH 7
+  and up. No test of the list covers SMOOTH below 8.
+- Other near-end speech still moves the comfort noise more than 2 dB in a
+  behavioural model of the specification written from its text alone (not
+  the reference model, and no test of the list): a single burst of 0.2 s at
+  +10 dB at SMOOTH 4 to 8 (up to +9.9 dB 50 ms after it), because an
+  excursion shorter than 31 blocks does not return to `base`; syllables whose
+  valleys are 20 dB deep, so that the rising flanks start from the background
+  (up to +9.8 dB); 5 s of bursts 40 dB above the background with pauses of
+  50 ms, narrowband (+14 to +15 dB 50 ms after them); and speech that starts
+  or ends together with a change of the background by 6 to 20 dB (up to
+  20 dB off until the `stale` limit or the trial run takes the new level).
+- Over a background through a one-pole filter at 0.99, `ps` dips often enough
+  that a rise of such a background by more than 9 dB, which the `stale` seed
+  takes, is interrupted by falls to the old level and new seeds. In the same
+  model a far-end turn 3 s after a rise of 20 dB was still 21 dB low in one of
+  six narrowband runs.
 - At SMOOTH 14 or more over backgrounds near -80 dBm0, the floor of the step
   `(ps - bg) >>> shift` keeps `bg` near the lower values of `ps`: in a model of
   the specification the median level was 1.5 dB low over white noise and 3 to
@@ -355,12 +365,12 @@ corruption of data or a hang.
   update the comfort-noise fit. `FAR_FLOOR` = 0 is legal and makes every far
   end permanently active, so no fit is possible with it.
 - A background that rises by more than 9 dB above `bg` never qualifies and is
-  taken only when the `stale` limit starts the seed, after 4 s of far-quiet
-  samples, so the comfort noise stays at the old level until then. Only a
-  background that appears after digital silence is taken at once. A
-  background of a few squared units, just above that silence (for example
-  one unit of noise on 30% of the samples), is not silence and is taken in
-  the same way.
+  taken only when the `stale` limit starts the seed, after 2 s narrowband and
+  1 s wideband of far-quiet samples, so the comfort noise stays at the old
+  level until then. Only a background that appears after digital silence is
+  taken at once. A background of a few squared units, just above that silence
+  (for example one unit of noise on 30% of the samples), is not silence and is
+  taken in the same way.
 - The narrowband coloured background's lag 2 reads about 0.04 low in the
   comfort noise, from the bias of 80-sample block estimates, so `cng_level`
   keeps a small margin to its limit of 0.1.
