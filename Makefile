@@ -79,7 +79,8 @@ TESTS := \
 	filt_mem@unit filt_mem@unitsmall refit@unitrefit refit@unitrefit:2 \
 	nlp@nlp nlp@nlp:2 nlp@nlpwide cng_level_low@nlpwide \
 	cng_level@erle nlp_gating@mid nlp_reversal@mid cng_refit_timing@mid cng_tone_background@mid cng_restart@mid cng_refit_phase@mid cng_after_silence@small cng_after_speech@small cng_loud_speech@small cng_soft_speech@small \
-	cng_turn_after_speech@small cng_soft_seed@small \
+	cng_turn_after_speech@small cng_soft_seed@small cng_syllables@small cng_long_speech@small \
+	cng_background_rise@small \
 	basic@mid random_traffic@mid random_traffic@mid:2 random_traffic@mid:3 \
 	reset_mid_traffic@mid reset_mid_traffic@mid:2 reset_mid_traffic@mid:3 enable_disable@mid \
 	reset_after_faults@mid stall_slot_edges@mid input_burst@mid \
@@ -200,12 +201,13 @@ COV_PLAIN := slot_2000@ship
 # Every line and branch point that they reach is reached by the other runs too, as the
 # test plan shows. dtd_epc and nlp_reversal keep their line data, and dtd_epc reaches a
 # branch that the other runs with line data miss. erle_low repeats erle at a lower level
-# and joined without that check, and so did the two comfort-noise runs after
-# speech, which repeat the processor lines of cng_after_speech.
+# and joined without that check, and so did the five comfort-noise runs of
+# scenes, which repeat the processor lines of cng_after_speech.
 COV_USER := erle@erle erle_low@erle:3 pulse_far_end@erle cng_level@erle dtd_fresh_delay@erle \
 	nlp_gating@mid cng_tone_background@mid clear_while_frozen@mid dtd_fine@mid \
 	tone_detect@mid tone_reject@mid tone_release@mid tone_threshold@mid \
-	cng_turn_after_speech@small cng_soft_seed@small
+	cng_turn_after_speech@small cng_soft_seed@small cng_syllables@small cng_long_speech@small \
+	cng_background_rise@small
 
 # Binary of a test under COVERAGE=1, given the plain and the line-coverage build folders
 cov_folder = $(if $(filter $(1),$(COV_PLAIN)),$(2),$(if $(filter $(1),$(COV_USER)),$(COV_USER_BUILD),$(3)))

@@ -76,10 +76,10 @@ Parameter sets
      - 4
      - 2
      - 2,500 (1,500 in ``cng_after_silence``, ``cng_after_speech``,
-       ``cng_loud_speech`` and ``cng_soft_speech``, 750 in
-       ``cng_turn_after_speech`` and ``cng_soft_seed``)
+       ``cng_loud_speech`` and ``cng_soft_speech``, 450 in the scene tests
+       from ``cng_turn_after_speech`` to ``cng_background_rise``)
      - Smallest legal size (credit and tail overrun), comfort noise after
-       digital silence and after near-end speech
+       digital silence, after near-end speech and after a background rise
    * - erle
      - 4
      - 1024
@@ -108,12 +108,14 @@ milliseconds and the far end counts as quiet 4 ms after it stops.
 ``cng_after_silence`` and ``cng_after_speech`` need about 3 s of channel time,
 so they run on the small set, where the far end counts as quiet within 1 ms.
 The shipped tails of 512 and 1,024 taps wait 64 ms. ``selftest`` therefore
-runs the inputs of ``cng_after_speech``, ``cng_turn_after_speech`` and
-``cng_soft_seed`` on the reference model alone at the shipped size as well.
-``cng_turn_after_speech`` and ``cng_soft_seed`` run with a strobe period of
-750 cycles. Their three passes and a refit, which ends within 254 cycles of
-its record, leave the engine idle well before the next strobe, and both tests
-fail if any strobe is ignored.
+runs the inputs of ``cng_after_speech`` and of the five scene tests
+(``cng_turn_after_speech``, ``cng_soft_seed``, ``cng_syllables``,
+``cng_long_speech`` and ``cng_background_rise``) on the reference model alone
+at the shipped size as well. The scene tests run with a strobe period of
+450 cycles. Their three passes and a refit, which ends within 254 cycles of
+its record, leave the engine idle before the next strobe (``cng_soft_seed``
+still runs without an ignored strobe or a late beat at 350 cycles), and each
+of them fails if any strobe is ignored.
 
 The odd set has five channels, an odd slot offset and an odd slot pitch, so
 that no channel field, bitmap or slot can rely on a power of two. TUSER channel
@@ -191,9 +193,17 @@ Tests
        35 dB above the background, with pauses of 20 to 200 ms) alternate
        with far-end turns of 1 to 2 s, each of which starts 0.1 to 0.4 s
        after the last burst. Each channel has seven far-end turns drawn from
-       a fixed seed. Every far-end turn and spurt of these runs is judged as
-       in ``cng_turn_after_speech``, and each failed judgement fails the
-       self-test
+       a fixed seed. Finally it plays the inputs of ``cng_syllables``,
+       ``cng_long_speech`` and ``cng_background_rise`` with two seeds of the
+       noise and the echo path, with far-end turns of 2 s (1 s after the
+       background rise) and with more cases than the RTL runs. The syllables run at
+       SMOOTH 8, 10 and 12, each with the turn 50 ms and 100 ms after them,
+       and once more at SMOOTH 12 from 1.0 s, within the trial samples, with
+       the turn 100 ms after them. The 5 s of speech, continuous and in
+       bursts, are each followed by the turn after 50 ms and after 150 ms.
+       The background rises by 12 dB and by 20 dB. Every far-end turn and
+       spurt of these runs is judged as in ``cng_turn_after_speech``, and
+       each failed judgement fails the self-test
    * - ``filt_mem``
      - unit, unitsmall
      - Pass arithmetic, modes, saturation, fill masking and memory bus timing,
@@ -1013,6 +1023,43 @@ Tests
        during the spurt. There at least 160 samples are needed, which
        measure the power of Gaussian noise to about 0.5 dB. With seed 1 the
        18 spurts are within -0.56 to +0.43 dB
+   * - ``cng_syllables``
+     - small
+     - Comfort-noise level target in a far-end turn that follows near-end
+       speech with a syllable envelope. Runs, plant and measurement are as
+       in ``cng_turn_after_speech``, with the background at -45 dBm0
+       throughout and the far-end spurts from 0 to 0.2 s and from 0.5 to
+       0.7 s. From 3.5 s, after the trial samples of both modes, near-end
+       white noise is added for 1.0 s at -30 dBm0 - 7.5 (1 + cos(2 pi 4 t))
+       dB, t seconds into it. It peaks 15 dB above the background four
+       times a second and comes down to the background level between the
+       peaks, starting and ending there. The far-end turn starts 50 ms
+       after the speech with ``NLP_BACKGROUND`` at 0x0040_0008 (SMOOTH 8),
+       and 100 ms after it at 0x0040_000C (SMOOTH 12). It is cut to 0.5 s as
+       in ``cng_turn_after_speech``, and the levels must agree within 2 dB
+       on each channel in each run
+   * - ``cng_long_speech``
+     - small
+     - Comfort-noise level target in a far-end turn that starts 50 ms after
+       5 s of near-end speech, with ``NLP_BACKGROUND`` at its reset value
+       (SMOOTH 8). Runs, plant, background, spurts and measurement are as
+       in ``cng_syllables``. Near-end white noise at -20 dBm0 is added from
+       1.0 to 6.0 s, continuous in the first run and in the second in bursts
+       of 0.5 s with pauses of 30 ms, the last burst cut at 6.0 s. The far
+       end talks for 0.5 s from 6.05 s, and the levels must agree within
+       2 dB on each channel in each run
+   * - ``cng_background_rise``
+     - small
+     - Comfort-noise level target after the background rises by more than
+       9 dB, with ``NLP_BACKGROUND`` at its reset value (SMOOTH 8). Runs,
+       plant and measurement are as in ``cng_turn_after_speech``. The
+       background is at -65 dBm0 up to 1.5 s and 20 dB higher from then on
+       in the first run, 12 dB higher in the second. The far end sends
+       spurts from 0 to 0.2 s, 0.5 to 0.7 s and 1.0 to 1.2 s and talks
+       again for 0.5 s from 4.5 s and from 7.5 s, 3.0 s and 6.0 s after the
+       rise. The background power is taken over the samples of each turn,
+       so it is the new background, and in both turns the comfort noise
+       must be within 2 dB of it on each channel
 
 Every test runs with seed 1. ``random_traffic`` and ``reset_mid_traffic``
 also run with seeds 2 and 3, and ``strobe_edge_beats``, ``port_errors``,

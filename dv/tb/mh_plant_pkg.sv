@@ -530,14 +530,18 @@ package mh_plant_pkg;
   localparam int SpanFar = 0;
   localparam int SpanBackground = 1;
   localparam int SpanSpeech = 2;
+  localparam int SpanSyllables = 3;
   localparam longint Forever = 64'h7FFF_FFFF_FFFF_FFFF;
 
-  // Stretch of a scene, from sample first up to but not including sample last
+  // Stretch of a scene, from sample first up to but not including sample last. Syllables peak at
+  // rms and dip depth_db below it at rate_hz, starting and ending in a dip.
   typedef struct {
     int kind;
     longint first;
     longint last;
     real rms;
+    real depth_db;
+    real rate_hz;
   } mh_plant_span_t;
 
   // Channel input scripted as stretches of far-end white noise, white background and white
@@ -603,6 +607,8 @@ package mh_plant_pkg;
       span.first = first;
       span.last  = last;
       span.rms   = rms_of(dbm0);
+      span.depth_db = 0.0;
+      span.rate_hz  = 0.0;
       spans.push_back(span);
     endfunction
 
@@ -616,6 +622,27 @@ package mh_plant_pkg;
 
     function void add_speech(longint first, longint last, real dbm0);
       add_span(SpanSpeech, first, last, dbm0);
+    endfunction
+
+    // Speech whose level in dB follows a raised cosine between peak_dbm0 and depth_db below it
+    function void add_syllables(longint first, longint last, real peak_dbm0, real depth_db,
+                                real rate_hz);
+      mh_plant_span_t span;
+      span.kind     = SpanSyllables;
+      span.first    = first;
+      span.last     = last;
+      span.rms      = rms_of(peak_dbm0);
+      span.depth_db = depth_db;
+      span.rate_hz  = rate_hz;
+      spans.push_back(span);
+    endfunction
+
+    // Level of a syllable span at sample n
+    function real syllable_rms(mh_plant_span_t span, longint n);
+      real dip_db;
+      dip_db = 0.5 * span.depth_db *
+          (1.0 + $cos(2.0 * Pi * span.rate_hz * real'(n - span.first) / fs));
+      return span.rms * (10.0 ** (-dip_db / 20.0));
     endfunction
 
     // Far-end talk that is measured, by default on at least half of its samples
@@ -660,6 +687,7 @@ package mh_plant_pkg;
           case (spans[i].kind)
             SpanFar: far_rms = spans[i].rms;
             SpanBackground: background_rms = spans[i].rms;
+            SpanSyllables: speech_rms = syllable_rms(spans[i], index);
             default: speech_rms = spans[i].rms;
           endcase
         end
@@ -886,6 +914,102 @@ package mh_plant_pkg;
                  (k == 0 && (place == AtStart || place == InSettling)) ? UntrainedLeast : -1);
       end
       end_at(talk_from + at((Spurts - 1) * CycleS) + at(SpurtS));
+    endfunction
+  endclass
+
+  // Background at -45 dBm0 with far-end spurts in the first second, then 1.0 s of near-end
+  // syllables that peak at -30 dBm0 four times a second and dip 15 dB between peaks, and a far-end
+  // turn after a gap. The syllables start 2.5 s after the first second, past the trial samples of
+  // both modes, or at 1.0 s, within them.
+  class mh_plant_syllable_script extends mh_plant_scene;
+    localparam real PeakDbm0 = -30.0;
+    localparam real DepthDb = 15.0;
+    localparam real RateHz = 4.0;
+    localparam real SpeechS = 1.0;
+    localparam real QuietS = 1.0;
+    localparam real SettledS = 2.5;
+    localparam real SpurtS = 0.2;
+    localparam real CycleS = 0.5;
+
+    function new(int unsigned seed, bit wideband, int max_taps, bit in_trial, real gap_s,
+                 real turn_s);
+      longint speech_from;
+      longint turn_from;
+      super.new(seed, wideband, max_taps);
+      add_background(0, Forever);
+      add_far(0, at(SpurtS));
+      add_far(at(CycleS), at(CycleS + SpurtS));
+
+      // Place the syllables and the turn after them
+      speech_from = in_trial ? at(QuietS) : at(QuietS + SettledS);
+      add_syllables(speech_from, speech_from + at(SpeechS), PeakDbm0, DepthDb, RateHz);
+      turn_from = speech_from + at(SpeechS) + at(gap_s);
+      add_turn(turn_from, turn_from + at(turn_s));
+      end_at(turn_from + at(turn_s));
+    endfunction
+  endclass
+
+  // Background at -45 dBm0 with far-end spurts in the first second, near-end speech at -20 dBm0
+  // from 1.0 to 6.0 s, and a far-end turn after a gap. The speech is continuous or comes in bursts
+  // of 0.5 s with pauses of 30 ms, the last burst cut at 6.0 s.
+  class mh_plant_long_speech_script extends mh_plant_scene;
+    localparam real SpeechDbm0 = -20.0;
+    localparam real SpeechFromS = 1.0;
+    localparam real SpeechToS = 6.0;
+    localparam real BurstS = 0.5;
+    localparam real BurstPauseS = 0.03;
+    localparam real SpurtS = 0.2;
+    localparam real CycleS = 0.5;
+
+    function new(int unsigned seed, bit wideband, int max_taps, bit bursts, real gap_s,
+                 real turn_s);
+      longint from;
+      longint speech_to;
+      longint turn_from;
+      super.new(seed, wideband, max_taps);
+      add_background(0, Forever);
+      add_far(0, at(SpurtS));
+      add_far(at(CycleS), at(CycleS + SpurtS));
+
+      // Place the speech and the turn after it
+      speech_to = at(SpeechToS);
+      if (bursts) begin
+        from = at(SpeechFromS);
+        while (from < speech_to) begin
+          add_speech(from, (from + at(BurstS) < speech_to) ? from + at(BurstS) : speech_to,
+                     SpeechDbm0);
+          from += at(BurstS) + at(BurstPauseS);
+        end
+      end else begin
+        add_speech(at(SpeechFromS), speech_to, SpeechDbm0);
+      end
+      turn_from = speech_to + at(gap_s);
+      add_turn(turn_from, turn_from + at(turn_s));
+      end_at(turn_from + at(turn_s));
+    endfunction
+  endclass
+
+  // Background at -65 dBm0 with far-end spurts in the first 1.5 s, then a rise of the background
+  // that stays, and far-end turns 3.0 s and 6.0 s after the rise
+  class mh_plant_rise_script extends mh_plant_scene;
+    localparam real LowDbm0 = -65.0;
+    localparam real RiseS = 1.5;
+    localparam int Spurts = 3;
+    localparam real SpurtS = 0.2;
+    localparam real CycleS = 0.5;
+    localparam real FirstTurnS = 4.5;
+    localparam real SecondTurnS = 7.5;
+
+    function new(int unsigned seed, bit wideband, int max_taps, real rise_db, real turn_s);
+      super.new(seed, wideband, max_taps);
+      add_background(0, at(RiseS), LowDbm0);
+      add_background(at(RiseS), Forever, LowDbm0 + rise_db);
+      for (int k = 0; k < Spurts; k++) add_far(at(k * CycleS), at(k * CycleS + SpurtS));
+
+      // Measure both turns on the new background
+      add_turn(at(FirstTurnS), at(FirstTurnS) + at(turn_s));
+      add_turn(at(SecondTurnS), at(SecondTurnS) + at(turn_s));
+      end_at(at(SecondTurnS) + at(turn_s));
     endfunction
   endclass
 

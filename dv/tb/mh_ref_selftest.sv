@@ -31,6 +31,7 @@ module mh_ref_selftest;
   localparam int SeedDropRunNarrow = 511;
   localparam int SeedDropRunWide = 1023;
   localparam int ConversationTurns = 7;
+  localparam int SlowChangeSeeds = 2;
   localparam int CoefMaxValue = (1 << 23) - 1;
   localparam int CoefMinValue = -(1 << 23);
 
@@ -3540,9 +3541,102 @@ module mh_ref_selftest;
     $display("comfort noise in far-end turns: %0d failed", failed - failed_before);
   endtask
 
-  function automatic int unsigned scene_seed(int channel);
-    return 32'd1 * 131 + 32'(channel) * 1009 + 17;
+  function automatic int unsigned scene_seed(int channel, int seed = 1);
+    return 32'(seed) * 131 + 32'(channel) * 1009 + 17;
   endfunction
+
+  // Comfort-noise level in a far-end turn of 2 s after 1.0 s of near-end syllables, on a
+  // narrowband and a wideband channel of the shipped size
+  task automatic test_cng_syllables();
+    int failed_before;
+    bit [31:0] background[3];
+    real gap_s[2];
+    mh_plant_scene scene[2];
+    mh_plant_syllable_script syllables;
+    string label;
+    failed_before = failed;
+    background = '{32'h0040_0008, 32'h0040_000A, 32'h0040_000C};
+    gap_s = '{0.05, 0.1};
+
+    for (int seed = 1; seed <= SlowChangeSeeds; seed++) begin
+      // Turns 50 and 100 ms after syllables past the trial samples
+      foreach (background[b]) begin
+        foreach (gap_s[g]) begin
+          for (int c = 0; c < 2; c++) begin
+            syllables = new(scene_seed(c, seed), c == 1, ShippedTaps, 1'b0, gap_s[g], 2.0);
+            scene[c] = syllables;
+          end
+          label = $sformatf("turn %.0f ms after syllables, SMOOTH %0d, seed %0d",
+                            gap_s[g] * 1000.0, background[b][7:0], seed);
+          play_scenes(label, background[b], scene);
+        end
+      end
+
+      // Turn 100 ms after syllables in the trial samples
+      for (int c = 0; c < 2; c++) begin
+        syllables = new(scene_seed(c, seed), c == 1, ShippedTaps, 1'b1, 0.1, 2.0);
+        scene[c] = syllables;
+      end
+      label = $sformatf("turn 100 ms after syllables in the trial samples, SMOOTH 12, seed %0d",
+                        seed);
+      play_scenes(label, 32'h0040_000C, scene);
+    end
+    $display("comfort noise after syllables: %0d failed", failed - failed_before);
+  endtask
+
+  // Comfort-noise level in a far-end turn of 2 s after 5 s of near-end speech at SMOOTH 8, on a
+  // narrowband and a wideband channel of the shipped size
+  task automatic test_cng_long_speech();
+    int failed_before;
+    real gap_s[2];
+    mh_plant_scene scene[2];
+    mh_plant_long_speech_script speech;
+    string kind;
+    string label;
+    failed_before = failed;
+    gap_s = '{0.05, 0.15};
+
+    // Continuous speech and bursts, each with turns 50 and 150 ms after it
+    for (int seed = 1; seed <= SlowChangeSeeds; seed++) begin
+      for (int bursts = 0; bursts < 2; bursts++) begin
+        foreach (gap_s[g]) begin
+          for (int c = 0; c < 2; c++) begin
+            speech = new(scene_seed(c, seed), c == 1, ShippedTaps, bursts == 1, gap_s[g], 2.0);
+            scene[c] = speech;
+          end
+          kind = (bursts == 1) ? "speech in bursts" : "continuous speech";
+          label = $sformatf("turn %.0f ms after 5 s of %s, SMOOTH 8, seed %0d",
+                            gap_s[g] * 1000.0, kind, seed);
+          play_scenes(label, 32'h0040_0008, scene);
+        end
+      end
+    end
+    $display("comfort noise after long speech: %0d failed", failed - failed_before);
+  endtask
+
+  // Comfort-noise level in far-end turns of 1 s 3.0 and 6.0 s after a rise of the background by
+  // 12 or 20 dB at SMOOTH 8, on a narrowband and a wideband channel of the shipped size
+  task automatic test_cng_background_rise();
+    int failed_before;
+    real rise_db[2];
+    mh_plant_scene scene[2];
+    mh_plant_rise_script rise;
+    string label;
+    failed_before = failed;
+    rise_db = '{12.0, 20.0};
+
+    for (int seed = 1; seed <= SlowChangeSeeds; seed++) begin
+      foreach (rise_db[r]) begin
+        for (int c = 0; c < 2; c++) begin
+          rise = new(scene_seed(c, seed), c == 1, ShippedTaps, rise_db[r], 1.0);
+          scene[c] = rise;
+        end
+        label = $sformatf("background rise of %.0f dB, SMOOTH 8, seed %0d", rise_db[r], seed);
+        play_scenes(label, 32'h0040_0008, scene);
+      end
+    end
+    $display("comfort noise after a background rise: %0d failed", failed - failed_before);
+  endtask
 
   // Run a scene on each channel, both enabled at the first strobe, and judge every far-end
   // stretch that the scene measures
@@ -3630,6 +3724,9 @@ module mh_ref_selftest;
     test_erle("wideband", wideband, 1'b1, 640, 1, 16000, far, newest);
     test_cng_after_speech();
     test_cng_turns();
+    test_cng_syllables();
+    test_cng_long_speech();
+    test_cng_background_rise();
 
     test_saturation();
     test_detector_arithmetic();

@@ -1407,7 +1407,7 @@ package mh_tb_nlp_tests_pkg;
   // 2 channels of 8 taps
   virtual class mh_tb_scene_test extends mh_tb_nlp_test;
     localparam int ResetCycles = 10;
-    localparam int ScenePeriod = 750;
+    localparam int ScenePeriod = 450;
 
     mh_tb_speech_observer speech;
     mh_plant_scene scene[2];
@@ -1419,8 +1419,9 @@ package mh_tb_nlp_tests_pkg;
     endfunction
 
     // Strobe period, unless +PERIOD is given. The three passes and a refit, which ends within 254
-    // cycles of its record, fit in it with room to spare, and a strobe that finds the engine busy
-    // fails the run.
+    // cycles of its record, fit in it with room to spare (cng_soft_seed still runs clean at 350),
+    // and a strobe that finds the engine busy fails the run. The period sets the CPU time of these
+    // long runs.
     function void scene_period();
       if ($test$plusargs("PERIOD=")) return;
       every_strobe_accepted = 1'b1;
@@ -1619,6 +1620,99 @@ package mh_tb_nlp_tests_pkg;
     endtask
   endclass
 
+  // Far-end turn 50 or 100 ms after 1.0 s of near-end syllables, past the trial samples, at
+  // SMOOTH 8 and 12
+  class mh_tb_test_cng_syllables extends mh_tb_scene_test;
+    localparam real TurnS = 0.5;
+
+    function new();
+      super.new("cng_syllables");
+    endfunction
+
+    virtual task run();
+      bit [31:0] background[2];
+      real gap_s[2];
+      mh_plant_syllable_script narrow;
+      mh_plant_syllable_script wide;
+      string label;
+
+      if (!require_sizes(2, 8, 4, 2)) return;
+      wait_reset_done();
+      scene_period();
+
+      // A turn 50 ms after the syllables at SMOOTH 8, and 100 ms after them at SMOOTH 12
+      background = '{32'h0040_0008, 32'h0040_000C};
+      gap_s = '{0.05, 0.1};
+      foreach (background[b]) begin
+        label = $sformatf("SMOOTH %0d, turn %.0f ms after the syllables", background[b][7:0],
+                          gap_s[b] * 1000.0);
+        narrow = new(script_seed(0), 1'b0, env.max_taps, 1'b0, gap_s[b], TurnS);
+        wide = new(script_seed(1), 1'b1, env.max_taps, 1'b0, gap_s[b], TurnS);
+        play(label, background[b], narrow, wide);
+        judge(label);
+      end
+    endtask
+  endclass
+
+  // Far-end turn 50 ms after 5 s of near-end speech, continuous and in bursts, at SMOOTH 8
+  class mh_tb_test_cng_long_speech extends mh_tb_scene_test;
+    localparam real TurnS = 0.5;
+    localparam real GapS = 0.05;
+
+    function new();
+      super.new("cng_long_speech");
+    endfunction
+
+    virtual task run();
+      mh_plant_long_speech_script narrow;
+      mh_plant_long_speech_script wide;
+      string label;
+
+      if (!require_sizes(2, 8, 4, 2)) return;
+      wait_reset_done();
+      scene_period();
+
+      // Continuous speech, then bursts with pauses of 30 ms
+      for (int bursts = 0; bursts < 2; bursts++) begin
+        label = (bursts == 1) ? "5 s of speech in bursts" : "5 s of continuous speech";
+        narrow = new(script_seed(0), 1'b0, env.max_taps, bursts == 1, GapS, TurnS);
+        wide = new(script_seed(1), 1'b1, env.max_taps, bursts == 1, GapS, TurnS);
+        play(label, `MH_RESET_NLP_BACKGROUND, narrow, wide);
+        judge(label);
+      end
+    endtask
+  endclass
+
+  // Far-end turns 3.0 s and 6.0 s after the background rises by 20 dB and by 12 dB, at SMOOTH 8
+  class mh_tb_test_cng_background_rise extends mh_tb_scene_test;
+    localparam real TurnS = 0.5;
+
+    function new();
+      super.new("cng_background_rise");
+    endfunction
+
+    virtual task run();
+      real rise_db[2];
+      mh_plant_rise_script narrow;
+      mh_plant_rise_script wide;
+      string label;
+
+      if (!require_sizes(2, 8, 4, 2)) return;
+      wait_reset_done();
+      scene_period();
+
+      // Both rises, each with both turns
+      rise_db = '{20.0, 12.0};
+      foreach (rise_db[r]) begin
+        label = $sformatf("background rise of %.0f dB", rise_db[r]);
+        narrow = new(script_seed(0), 1'b0, env.max_taps, rise_db[r], TurnS);
+        wide = new(script_seed(1), 1'b1, env.max_taps, rise_db[r], TurnS);
+        play(label, `MH_RESET_NLP_BACKGROUND, narrow, wide);
+        judge(label);
+      end
+    endtask
+  endclass
+
   function automatic mh_tb_test mh_tb_create_nlp_test(string name);
     case (name)
       "cng_level": begin
@@ -1683,6 +1777,21 @@ package mh_tb_nlp_tests_pkg;
       end
       "cng_soft_seed": begin
         mh_tb_test_cng_soft_seed test;
+        test = new();
+        return test;
+      end
+      "cng_syllables": begin
+        mh_tb_test_cng_syllables test;
+        test = new();
+        return test;
+      end
+      "cng_long_speech": begin
+        mh_tb_test_cng_long_speech test;
+        test = new();
+        return test;
+      end
+      "cng_background_rise": begin
+        mh_tb_test_cng_background_rise test;
         test = new();
         return test;
       end
