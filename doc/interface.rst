@@ -1394,21 +1394,21 @@ without a pause (below). The processor therefore remembers the level from
 before each excursion and returns to it when the near end does. Outside an
 excursion and after the settling samples, ``base`` takes ``bg`` on every
 far-quiet sample with ``ps`` at or below ``bg`` but not more than 3 dB below
-it, so it
-holds the level before the flank of the next burst and never the bottom of a
-dip. A far-quiet sample with ``ps`` more than twice ``base`` (3 dB) starts an
-excursion (``away``), and a later one with ``ps`` at or below ``base`` ends
-it. If 31 blocks with a qualifying or held sample have closed since the
-excursion began and ``bg`` has risen above ``base``, that sample sets ``bg``
-back to ``base``. Blocks of far-end talk alone do not count, because they
-leave ``bg`` where it is. Syllables, which
-dip to within a few dB of the background between them but seldom to
-``base``, therefore leave no trace once the speech stops. The 31 blocks
-(310 ms) keep the peaks of a strongly low-pass background from pulling
-``bg`` down to their start. A seed start clears ``base``, except one that
-``stale`` or the end of a fall starts (below), and no excursion starts until
-the first far-quiet sample after the settling samples sets it again, so a seed
-that lands in a dip of ``ps`` never becomes the level to return to.
+it, so it holds the level before the flank of the next burst and never the
+bottom of a dip. A far-quiet sample with ``ps`` more than twice ``base`` (3
+dB) starts an excursion (``away``), and a later one with ``ps`` at or below
+``base`` ends it. If 31 blocks with a qualifying or held sample have closed
+since the excursion began and ``bg`` has risen above ``base``, that sample
+sets ``bg`` back to ``base``. A block without a qualifying sample counts only
+while a sample is held, so a far-end turn, which leaves ``bg`` where it is,
+does not count. Syllables, which dip to within a few dB of the background
+between them but seldom to ``base``, therefore leave no trace once the speech
+stops. The 31 blocks (310 ms) keep the peaks of a strongly low-pass background
+from pulling ``bg`` down to their start. A seed start clears ``base``, except
+one that ``stale`` or the end of a fall starts (below), and no excursion
+starts until the first far-quiet sample after the settling samples sets it
+again, so a seed that lands in a dip of ``ps`` never becomes the level to
+return to.
 
 A seed that ``stale`` starts during an excursion keeps ``away`` and ``base``
 and sets ``taken``, because its level may be speech. When ``ps`` then falls
@@ -1417,11 +1417,12 @@ level is more than 9 dB above ``base``, ``bg`` falls to ``base`` at once
 (``fall``). ``ps`` falls with its time constant of 64 samples, so after speech
 25 dB above the background it is still 16 dB up at that moment, and for the
 next ``run`` far-quiet samples, or until ``ps`` comes back to ``base``, every
-far-quiet sample qualifies while ``bg`` follows ``ps`` only downward. The blocks of the fall therefore refit at once,
-and the comfort noise of a far-end turn that begins 50 ms after the speech has
-the level of the background. If ``ps`` is still more than 9 dB above ``bg`` at
-the end of those samples, the fall was a pause or a dip of the new level, and
-the seed starts again with ``away``, ``taken`` and ``base`` kept.
+far-quiet sample qualifies while ``bg`` follows ``ps`` only downward. The
+blocks of the fall therefore refit at once, and the comfort noise of a far-end
+turn that begins 50 ms after the speech has the level of the background. If
+``ps`` is still more than 9 dB above ``bg`` at the end of those samples, the
+fall was a pause or a dip of the new level, and the seed starts again with
+``away``, ``taken`` and ``base`` kept.
 
 A fall to ``base`` and a return to it set ``seeded``, so the refit of their
 block starts ``B`` and ``S`` again (Refit) and the comfort noise does not
@@ -1491,15 +1492,14 @@ so a background that appears after it is followed directly for its first 128
 far-quiet samples (16 ms narrowband, 8 ms wideband), as after a restart.
 
 A block that holds a seed or settling sample, or a fall or return to ``base``,
-clears ``shaped`` at its refit, so
-the first block with enough qualifying samples from then on starts ``B`` and
-``S`` from the level and shape of the new background (Refit). The comfort
-noise therefore takes the level of a white background that appears after
-digital silence from the first block that closes after its seed, which is
-within 30 ms narrowband and 20 ms wideband. With SMOOTH 42 or more a
-qualifying sample after the trial samples never raises ``bg``. Far-end
-activity delays every step above by its length plus 64 ms, because the L
-samples after it are not far-quiet.
+clears ``shaped`` at its refit, so the first block with enough qualifying
+samples from then on starts ``B`` and ``S`` from the level and shape of the
+new background (Refit). The comfort noise therefore takes the level of a white
+background that appears after digital silence from the first block that closes
+after its seed, which is within 30 ms narrowband and 20 ms wideband. With
+SMOOTH 42 or more a qualifying sample after the trial samples never raises
+``bg``. Far-end activity delays every step above by its length plus 64 ms,
+because the L samples after it are not far-quiet.
 
 Refit
 ~~~~~

@@ -698,8 +698,9 @@ Tests
        On every record of every phase the bench works out the background
        fields from the model's fields before the record (zero after a
        restart) by its own reading of the pseudo-code. ``ps``, ``quiet``,
-       ``held``, the qualifying decision, ``bg``, ``low``, ``stale``, ``seen``
-       and ``seeded`` must all equal the model's. The run fails unless some
+       ``held``, the qualifying decision, ``bg``, ``base``, ``away``,
+       ``taken``, ``fall``, ``span``, ``low``, ``stale``, ``seen`` and
+       ``seeded`` must all equal the model's. The run fails unless some
        record reaches each case that decides a rule: a sample above
        ``8*bg``, one above the bound of the fit alone, that bound waived in
        the settling samples and with no fit, a held sample more than 3 dB
@@ -707,10 +708,22 @@ Tests
        not qualify, a trial sample after the settling samples whose shift is
        below SMOOTH, a sample between 3 and 9 dB below the level of the run at
        ``seen`` 16,382 and at 16,383, ``seen`` held at 16,383, a seed from
-       ``stale`` at 32,767 narrowband and at 65,535 wideband, ``stale`` held
-       by far-end activity and by a missing sample, a seed from a trial run
-       and from a run 9 dB down, and a seed from a run of 511 narrowband and
-       of 1,023 wideband.
+       ``stale`` at 16,383 narrowband and wideband, ``stale`` held by
+       far-end activity and by a missing sample, a seed from a trial run and
+       from a run 9 dB down, and a seed from a run of 511 narrowband and of
+       1,023 wideband. The excursion cases are required as well: a far-quiet
+       sample with no excursion while ``base`` is 0, a sample more than 3 dB
+       below ``bg`` that leaves ``base`` alone, an excursion started by ``ps``
+       above twice ``base``, a sample below the run threshold that is left
+       out of the run during an excursion, an excursion that ends before 31
+       blocks with ``bg`` above ``base`` and one that ends after 31 blocks
+       with ``bg`` set back to ``base``, a block closed during an excursion
+       with no qualifying or held sample, a seed from ``stale`` that keeps
+       the excursion, a fall of ``bg`` to ``base``, a qualifying sample above
+       ``bg`` that leaves ``bg`` alone during a fall, a fall that ends after
+       ``run`` far-quiet samples with ``ps`` within 9 dB of ``bg``, and one
+       that ends with ``ps`` more than 9 dB above ``bg`` and starts the seed
+       again.
 
        The last phase restarts four channels, two narrowband and two
        wideband, with a fast attack and the other units' results within 30
@@ -723,9 +736,11 @@ Tests
        * At the reset settings, a run held by up to 40 samples of far-end
          activity and one to six missing samples and then held at 510 with
          missing samples until the record that closes the channel's block, a
-         run broken by a burst 10 dB above the speech and then held at 511 so
-         that the close lands on the first seed sample, and a run broken by a
-         restart. The speech then goes on until a fit of it is in effect.
+         run broken by a burst 10 dB above the speech, then one that starts
+         the seed and is followed by missing samples until the record that
+         closes the block, so that the close lands on the first seed sample,
+         and a run broken by a restart. The speech then goes on until a fit
+         of it is in effect.
        * With MIN_QUALIFY at 65535, a restart into speech. No fit may be in
          effect after it, every speech sample after the seed must qualify,
          and the run after the speech is below ``bg`` alone.
@@ -741,13 +756,25 @@ Tests
 
        The second narrowband channel and the first wideband channel put a
        sample 40 times the background's rms on the first far-quiet sample after
-       the seed samples and raise the background by 20 dB. No sample may
-       qualify and ``bg`` must not move until the seed starts, which must be on
-       exactly the far-quiet sample that the bench counts as the 32,767th
-       narrowband or 65,535th wideband since the one that set ``held``. Far-end
-       activity of 5 to 40 samples and one to six missing samples are laid over
-       each count. The second wideband channel stays on its background until
-       ``seen`` is within 150 of 16,383 and then falls by 7 dB. Its last trial
+       the settling samples once ``base`` is set, and raise the background by
+       20 dB. That sample must start an excursion. No sample may qualify and
+       ``bg`` must not move until the seed starts, which must be on exactly the
+       far-quiet sample that the bench counts as the 16,383rd since the one
+       that set ``held``, in both modes. Far-end activity of 5 to 40 samples
+       and one to six missing samples are laid over each count. Once the
+       settling samples of that seed are over and 150 to 300 more frames have
+       passed, the background is lowered to 4 dB above its level before the
+       excursion, which must make ``bg`` fall back to ``base``. The background
+       then rises to 18 dB above that level while the fall lasts, so the end of
+       the fall must start the seed again with ``away`` and ``taken`` still
+       set. After the settling samples of this seed and another 150 to 300
+       frames, the background is lowered to 4 dB above the old level once more.
+       ``bg`` must fall back to ``base`` again, and this fall must end after
+       ``run`` far-quiet samples with the excursion still in progress and no
+       seed start.
+
+       The second wideband channel stays on its background until ``seen`` is
+       within 150 of 16,383 and then falls by 7 dB. Its last trial
        sample must count in the run and its first later sample must not, and
        both must be between 3 and 9 dB down. Every far-quiet sample of the fall
        must count in the run exactly when ``ps`` is more than 3 dB (trial
@@ -755,10 +782,22 @@ Tests
        stay at 16,383 for 300 frames. The background falls by another 30 dB,
        and the run 9 dB down must start the seed with ``seen`` at 16,383. After
        the settling samples the channel takes four bursts 20 dB above the
-       background with pauses of 170 to 260 frames. On all four channels a held
-       run must start on a sample above one of the two bounds, no sample may
-       qualify and ``bg`` must not move until ``ps`` is within 3 dB of the
-       ``bg`` at its start, and the sample that releases it must qualify.
+       background with pauses of 170 to 260 frames. Once SMOOTH is 8 or more,
+       the background then rises by 6 dB, which must start an excursion with
+       no held sample. Far-end talk of 200 to 300 frames follows, so that a
+       block closes during the excursion with no qualifying or held sample.
+       The background stays up until 160 frames after 31 blocks have counted,
+       or for at most 4,000 frames, and then falls by 9 dB, to 3 dB below its
+       level before the rise. The sample that ends the excursion must set
+       ``bg`` back to ``base``.
+
+       On all four channels a held run must start on a sample above one of
+       the two bounds, taken on ``bg`` after any fall or return to ``base`` in
+       the same record. No sample may then qualify, and ``bg`` must not move
+       until ``ps`` is within 3 dB of the ``bg`` at the start of the run or a
+       fall ends it. A fall or return to ``base`` during the run sets the
+       ``bg`` that the run is held against. The sample that releases a held
+       run must qualify.
 
        The bench sorts every run sample by whether its run value was below
        ``bg``, below ``Bf << 11`` or both, and a run whose samples were not
@@ -768,10 +807,12 @@ Tests
        and one with no fit, a run through far-end activity and one through a
        missing sample. It also needs a run broken by speech, a restart inside
        a run, a block closed on each of the two aimed samples, a held run
-       released within 3 dB and one ended by a seed, and both stale runs with
-       their far-end activity and missing samples. With seed 1 at ``nlp`` the
-       phase takes 33,220 frames. The run also fails unless it has gate
-       decisions with ERL + ERLE exactly at THRESHOLD and one below it, and
+       released within 3 dB and one ended by a seed, both stale runs with
+       their far-end activity and missing samples, both falls and the seed
+       start between them on each stale channel, and the return to ``base``
+       on the second wideband channel. With seed 1 at ``nlp`` the phase takes
+       21,407 frames. The run also fails unless it has gate decisions with
+       ERL + ERLE exactly at THRESHOLD and one below it, and
        beyond the 16-bit range, on records that would otherwise gate, each
        weight moving in one sample with a zero step, blocks closed with their
        count at MIN_QUALIFY and one below it, and a restart at the strobe that
@@ -860,8 +901,12 @@ Tests
        differences of these cases scatter by about 0.9 dB (standard
        deviation), from -1.27 to +1.87 dB. Seeds 2 and 3, which are not in the
        test list, meet the target as well. In seeds 1 to 3 no run and no
-       stale limit starts a seed, and the longest run is 657 samples (seed 1,
-       against 541 and 418 samples in seeds 2 and 3)
+       stale limit starts a seed, so no fall occurs, and the longest run is
+       657 samples (seed 1, against 450 and 418 samples in seeds 2 and 3).
+       Every low-pass channel starts excursions (83, 99 and 96 over the 16
+       low-pass channels in seeds 1 to 3), and one of them, on the narrowband
+       channel at -60 dBm0 with a pole at 0.99 in seed 1, ends with ``bg``
+       set back to ``base``
    * - ``nlp_gating``
      - mid
      - The gate closes on far-end speech and opens at its end and on double
@@ -1105,6 +1150,13 @@ run, and each unit testbench binds the checkers of its own units:
 * The processor's configuration copy equals the active configuration in every
   record and refit, every closed block finds the refit engine free, and no
   strobe is accepted while a held fit is being stored.
+* The processor's background tracker, on the state inside ``mh_nlp``: the
+  bound, ``held`` and the qualifying decision, the shift of each record, the
+  run and ``stale`` counts and the seed starts that they make, every step of
+  an excursion (``base``, ``away``, ``taken``, ``fall``, ``span`` and the
+  return to ``base``), a ``bg`` that never rises during a fall, the end of a
+  fall and the seed that it may start again, and a ``base`` that keeps only
+  its nine leading bits and is unpacked exactly from its stored form.
 * The register file: the read-back of every register, W1C against a set in
   the same cycle, shadow copies that change only at an accepted strobe,
   ``STATUS.PENDING``, the detector event counters and ``irq``.
@@ -1419,6 +1471,14 @@ never meet, and a clear request never arrives in the cycle in which the pass
 of its own channel starts or takes its mode. The invariant checker asserts both
 (``a_snapshot_alone`` and ``a_clear_apart_from_pass``) instead of covering
 them.
+
+The bound checker of ``mh_nlp`` carries six cover points of its own on the
+background tracker: ``c_excursion_start``, ``c_return_snap``,
+``c_fall_after_stale_seed``, ``c_fall_timeout``, ``c_stale_start_away`` and
+``c_fall_again``. ``make coverage`` checks only the points of the table above,
+so a miss of these would not fail it, but ``nlp`` requires records that reach
+the same cases and fails without them. With seed 1 at ``nlp`` they are hit 7,
+1, 4, 4, 2 and 2 times.
 
 Formal proofs
 -------------

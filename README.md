@@ -152,10 +152,11 @@ if they are missing and runs `make lint elab`, then
 is simulated once) with `make formal` and `make mutants` alongside, then
 `make coverage` on the runs that the tests left. `slot_2000` is listed in
 `COV_PLAIN` and runs on its plain binary there, because instrumentation about
-doubles its 442 s of CPU, so it adds no coverage data. The thirteen long runs of
+doubles its 442 s of CPU, so it adds no coverage data. The eighteen long runs of
 `COV_USER` run on binaries with cover points alone, because the other runs
-reach every line and branch that they reach (the test plan gives the
-comparison). The line-coverage binaries are compiled at -O1 and linked with
+reached every line and branch that they reach when the comparison in the test
+plan was made. It was not repeated for `cng_syllables`, `cng_long_speech` and
+`cng_background_rise`, so a line that only they reach would show as missed. The line-coverage binaries are compiled at -O1 and linked with
 link-time optimization. Tests listed in `KNOWN_FAIL` and cover points listed in
 `KNOWN_UNHIT` in the Makefile still run and are printed, and they stand in the
 known issues below. Both lists are empty at present.
@@ -202,7 +203,7 @@ known issues below. Both lists are empty at present.
 | Whole CI run | half an hour | Not met. 52.8 minutes and 105.2 CPU-minutes (6,049 s user, 263 s system) on cores 0 and 1 of an otherwise idle machine, with an empty HOME: 79 tests and the three float and comfort-noise checks passed, with coverage, formal and mutants. `slot_2000` took 442 s of CPU in it | `time taskset -c 0,1 bash .ci/run` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 reported gone (its line was rewritten), of 31 rows | `make mutants` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
-| RTL line and branch coverage | 90% | 99.3% lines (796 of 802), 98.6% branches (947 of 960), over every test except `slot_2000` and the thirteen runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
+| RTL line and branch coverage | 90% | 99.3% lines (796 of 802), 98.6% branches (947 of 960), over every test except `slot_2000` and the eighteen runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
 | Cover points of the test plan | every point hit | 82 of 82 hit over every test except `slot_2000` | `make coverage` |
 | Cells and RAM macros, full size | none | 264,286 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
 | Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +469.7 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata`, through the unbuffered `rst_n` net, and +935.2 ps from a register or macro (a multiply product in mh_tone), 0 of 37,328 endpoints failing | `make synth` |
@@ -309,9 +310,11 @@ corruption of data or a hang.
   and up. No test of the list covers SMOOTH below 8.
 - Other near-end speech still moves the comfort noise more than 2 dB in a
   behavioural model of the specification written from its text alone (not
-  the reference model, and no test of the list): a single burst of 0.2 s at
-  +10 dB at SMOOTH 4 to 8 (up to +9.9 dB 50 ms after it), because an
-  excursion shorter than 31 blocks does not return to `base`; syllables whose
+  the reference model, and no test of the list): a single burst of 0.2 s 6 to
+  10 dB above the background (up to +5.6 dB 50 ms after it at SMOOTH 8 and
+  +4.8 dB at SMOOTH 12 for 6 dB, up to +9.9 dB at SMOOTH 4 to 8 for 10 dB, the
+  same as before the excursions were added), because an excursion shorter
+  than 31 blocks does not return to `base`; syllables whose
   valleys are 20 dB deep, so that the rising flanks start from the background
   (up to +9.8 dB); 5 s of bursts 40 dB above the background with pauses of
   50 ms, narrowband (+14 to +15 dB 50 ms after them); and speech that starts
