@@ -75,9 +75,9 @@ Parameter sets
      - 8
      - 4
      - 2
-     - 2,500 (1,500 in ``cng_after_silence``, ``cng_after_speech``,
-       ``cng_loud_speech`` and ``cng_soft_speech``, 450 in the scene tests
-       from ``cng_turn_after_speech`` to ``cng_background_rise``)
+     - 2,500 (450 in ``cng_after_silence``, ``cng_after_speech``,
+       ``cng_loud_speech``, ``cng_soft_speech`` and the scene tests from
+       ``cng_turn_after_speech`` to ``cng_background_rise``)
      - Smallest legal size (credit and tail overrun), comfort noise after
        digital silence, after near-end speech and after a background rise
    * - erle
@@ -111,11 +111,11 @@ The shipped tails of 512 and 1,024 taps wait 64 ms. ``selftest`` therefore
 runs the inputs of ``cng_after_speech`` and of the five scene tests
 (``cng_turn_after_speech``, ``cng_soft_seed``, ``cng_syllables``,
 ``cng_long_speech`` and ``cng_background_rise``) on the reference model alone
-at the shipped size as well. The scene tests run with a strobe period of
-450 cycles. Their three passes and a refit, which ends within 254 cycles of
-its record, leave the engine idle before the next strobe (``cng_soft_seed``
-still runs without an ignored strobe or a late beat at 350 cycles), and each
-of them fails if any strobe is ignored.
+at the shipped size as well. These comfort-noise tests at the small set run
+with a strobe period of 450 cycles. Their three passes and a refit, which ends
+within 254 cycles of its record, leave the engine idle before the next strobe
+(``cng_soft_seed`` still runs without an ignored strobe or a late beat at 350
+cycles), and each of them fails if any strobe is ignored.
 
 The odd set has five channels, an odd slot offset and an odd slot pitch, so
 that no channel field, bitmap or slot can rely on a power of two. TUSER channel

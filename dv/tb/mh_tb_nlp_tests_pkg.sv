@@ -358,10 +358,23 @@ package mh_tb_nlp_tests_pkg;
 
   // Shared setup of the processor tests
   virtual class mh_tb_nlp_test extends mh_tb_test;
+    // Strobe period of the long comfort-noise runs at 2 channels of 8 taps
+    localparam int SmallPeriod = 450;
+
     mh_tb_cng_observer cng;
 
     function new(string name);
       super.new(name);
+    endfunction
+
+    // Strobe period at 2 channels of 8 taps, unless +PERIOD is given. The three passes and a
+    // refit, which ends within 254 cycles of its record, fit in it with room to spare
+    // (cng_soft_seed still runs clean at 350), and a strobe that finds the engine busy fails the
+    // run. The period sets the CPU time of these long runs.
+    function void small_period();
+      if ($test$plusargs("PERIOD=")) return;
+      every_strobe_accepted = 1'b1;
+      env.set_period(SmallPeriod);
     endfunction
 
     function void use_nlp_plant(int channel, int far_kind, real erl_db, real delay_ms,
@@ -1186,7 +1199,7 @@ package mh_tb_nlp_tests_pkg;
       wait_reset_done();
 
       // Set up channel 0 narrowband and channel 1 wideband, far end on 0.2 s in every 0.5 s
-      fit_period(32'h03, 32'h02);
+      small_period();
       for (int c = 0; c < 2; c++) begin
         use_plant(c, FarSpurts, FarDbm0 - FullScaleSineDbm0, ErlDb, 0.25, c == 1,
                   FarDbm0 - BackgroundDbm0);
@@ -1351,7 +1364,7 @@ package mh_tb_nlp_tests_pkg;
       wait_reset_done();
 
       // Set up channel 0 narrowband and channel 1 wideband on their scripts
-      fit_period(32'h03, 32'h02);
+      small_period();
       note($sformatf("speech at %.1f dBm0, NLP_BACKGROUND %s (SMOOTH %0d), %0d far-end spurts after it",
                      speech_dbm0, mh_tb_hex(background), background[7:0], spurts));
       for (int c = 0; c < 2; c++) begin
@@ -1407,7 +1420,6 @@ package mh_tb_nlp_tests_pkg;
   // 2 channels of 8 taps
   virtual class mh_tb_scene_test extends mh_tb_nlp_test;
     localparam int ResetCycles = 10;
-    localparam int ScenePeriod = 450;
 
     mh_tb_speech_observer speech;
     mh_plant_scene scene[2];
@@ -1418,15 +1430,6 @@ package mh_tb_nlp_tests_pkg;
       played = 0;
     endfunction
 
-    // Strobe period, unless +PERIOD is given. The three passes and a refit, which ends within 254
-    // cycles of its record, fit in it with room to spare (cng_soft_seed still runs clean at 350),
-    // and a strobe that finds the engine busy fails the run. The period sets the CPU time of these
-    // long runs.
-    function void scene_period();
-      if ($test$plusargs("PERIOD=")) return;
-      every_strobe_accepted = 1'b1;
-      env.set_period(ScenePeriod);
-    endfunction
 
     function int unsigned script_seed(int channel);
       return 32'(seed) * 131 + 32'(channel) * 1009 + 17;
@@ -1565,7 +1568,7 @@ package mh_tb_nlp_tests_pkg;
 
       if (!require_sizes(2, 8, 4, 2)) return;
       wait_reset_done();
-      scene_period();
+      small_period();
 
       // Both scripts at both SMOOTH values
       background = '{32'h0040_0008, 32'h0040_000C};
@@ -1606,7 +1609,7 @@ package mh_tb_nlp_tests_pkg;
 
       if (!require_sizes(2, 8, 4, 2)) return;
       wait_reset_done();
-      scene_period();
+      small_period();
 
       // Speech after digital silence, at the start and in the settling samples
       for (int place = mh_plant_soft_seed_script::AfterSilence;
@@ -1638,7 +1641,7 @@ package mh_tb_nlp_tests_pkg;
 
       if (!require_sizes(2, 8, 4, 2)) return;
       wait_reset_done();
-      scene_period();
+      small_period();
 
       // A turn 50 ms after the syllables at SMOOTH 8, and 100 ms after them at SMOOTH 12
       background = '{32'h0040_0008, 32'h0040_000C};
@@ -1670,7 +1673,7 @@ package mh_tb_nlp_tests_pkg;
 
       if (!require_sizes(2, 8, 4, 2)) return;
       wait_reset_done();
-      scene_period();
+      small_period();
 
       // Continuous speech, then bursts with pauses of 30 ms
       for (int bursts = 0; bursts < 2; bursts++) begin
@@ -1699,7 +1702,7 @@ package mh_tb_nlp_tests_pkg;
 
       if (!require_sizes(2, 8, 4, 2)) return;
       wait_reset_done();
-      scene_period();
+      small_period();
 
       // Both rises, each with both turns
       rise_db = '{20.0, 12.0};

@@ -205,9 +205,9 @@ known issues below. Both lists are empty at present.
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
 | RTL line and branch coverage | 90% | 99.3% lines (796 of 802), 98.6% branches (947 of 960), over every test except `slot_2000` and the eighteen runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
 | Cover points of the test plan | every point hit | 82 of 82 hit over every test except `slot_2000` | `make coverage` |
-| Cells and RAM macros, full size | none | 264,286 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
-| Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +469.7 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata`, through the unbuffered `rst_n` net, and +935.2 ps from a register or macro (a multiply product in mh_tone), 0 of 37,328 endpoints failing | `make synth` |
-| Netlist at 2 channels of 8 taps, `basic` against the reference model | passes one top-level test | passes on the current RTL, on 156,233 cells with 12 fakeram_256x64 (the count of the synthesis statistics, submodules included), 30 beats compared, 0 slot variation | `make gate` |
+| Cells and RAM macros, full size | none | 265,975 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
+| Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +469.7 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata`, through the unbuffered `rst_n` net, and +973.2 ps from a register or macro (a multiply product in mh_tone), 0 of 37,433 endpoints failing | `make synth` |
+| Netlist at 2 channels of 8 taps, `basic` against the reference model | passes one top-level test | passes on the current RTL, on 157,836 cells with 12 fakeram_256x64 (the count of the synthesis statistics, submodules included), 30 beats compared, 0 slot variation | `make gate` |
 | Netlist reset from unknown state in Icarus | leaves reset with every control output known | after one reset cycle, all seven control outputs known in the first cycle after reset and in the 207 cycles checked after it, and an APB read in that first cycle completes | `make gate` |
 
 The ERLE figure is echo power over residual echo power, with the near-end noise
@@ -235,12 +235,12 @@ Synthesis by unit, at the slow corner before placement (`make synth`):
 | Unit | Cells | Macros | Worst slack | Worst slack from a register or macro |
 | --- | --- | --- | --- | --- |
 | mh_frame | 50,622 | 0 | +1,034 ps | +1,733 ps |
-| mh_mem | 6,161 | 32 | +1,131 ps | +1,839 ps |
+| mh_mem | 6,142 | 32 | +1,130 ps | +1,839 ps |
 | mh_filt | 29,897 | 0 | +1,131 ps | +1,131 ps |
-| mh_norm | 38,292 | 0 | +1,065 ps | +1,255 ps |
+| mh_norm | 38,332 | 0 | +1,065 ps | +1,255 ps |
 | mh_dtd | 14,804 | 1 | +1,035 ps | +1,513 ps |
-| mh_tone | 26,936 | 1 | +935 ps | +935 ps |
-| mh_nlp | 37,186 | 3 | +804 ps | +1,181 ps |
+| mh_tone | 26,715 | 1 | +973 ps | +973 ps |
+| mh_nlp | 38,945 | 3 | +804 ps | +1,178 ps |
 | mh_regs | 60,518 | 0 | +951 ps | +1,449 ps |
 
 Layout by unit on ASAP7 at 2.604 ns, corners WC and BC (`make pnr`), with the
