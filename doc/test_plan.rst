@@ -879,8 +879,8 @@ Tests
        there must be within 0.1 of the background's. The log also gives, per
        channel, the mean and spread of the lags of every block and fit refit
        while measuring, and the lags that the fits heard in Sout predict
-       (``+REFITS`` lists every refit). With seed 1 the levels differ by -0.13
-       to +0.74 dB and the largest lag difference is -0.079, at lag 2 of the
+       (``+REFITS`` lists every refit). With seed 1 the levels differ by -0.16
+       to +0.76 dB and the largest lag difference is -0.081, at lag 2 of the
        narrowband coloured channel
    * - ``cng_level_low``
      - nlpwide

@@ -152,7 +152,7 @@ if they are missing and runs `make lint elab`, then
 is simulated once) with `make formal` and `make mutants` alongside, then
 `make coverage` on the runs that the tests left. `slot_2000` is listed in
 `COV_PLAIN` and runs on its plain binary there, because instrumentation about
-doubles its 442 s of CPU, so it adds no coverage data. The eighteen long runs of
+doubles its 854 s of CPU, so it adds no coverage data. The eighteen long runs of
 `COV_USER` run on binaries with cover points alone, because the other runs
 reached every line and branch that they reach when the comparison in the test
 plan was made. It was not repeated for `cng_syllables`, `cng_long_speech` and
@@ -172,16 +172,19 @@ known issues below. Both lists are empty at present.
 | ERLE after 1 s, white noise at -11.9 dBm0, sparse paths, ERL 6 to 20 dB, 10 to 40 ms delay, near-end noise 50 dB below the far end | at least 30 dB after 1 s of white-noise far end | 34.7 to 41.5 dB (lowest 10 ms window after 1 s, four channels). The conventional ratio of Sin power to error power, which the noise caps, averages 28.8 to 40.7 dB over the same windows | `make test` (`erle`) |
 | The same at a -25 dBm0 far end, ERL 6, 12, 15 and 20 dB | at least 30 dB after 1 s of white-noise far end | 34.3 to 40.1 dB (lowest window after 1 s, four channels), conventional ratio 29.3 to 39.9 dB | `make test` (`erle_low`, seed 3) |
 | Fixed point against floating-point IPNLMS | within 1 dB of a floating-point IPNLMS at every 10 ms | 0.16 dB largest difference over the 469 windows of 480 that carry echo at -11.9 dBm0, and 0.40 dB over 509 of 520 at -25 dBm0. The first 1 to 4 windows of each channel end before its echo arrives and are not compared. Windows whose floating-point residual is below two squared sample units, which the specification leaves out, are compared as well | `make test` (`erle`, `erle_low`, `ipnlms_float`, `ipnlms_float_low`) |
-| Comfort-noise level against the near-end background, ERL 6 dB, far-end spurts | within 2 dB of the measured near-end background | -0.13 to +0.74 dB (two narrowband and two wideband channels) | `make test` (`cng_level`) |
+| Comfort-noise level against the near-end background, ERL 6 dB, far-end spurts | within 2 dB of the measured near-end background | -0.16 to +0.76 dB (two narrowband and two wideband channels) | `make test` (`cng_level`) |
 | Comfort-noise level over quiet and low-pass backgrounds, -80 to -40 dBm0, white or through a one-pole filter at 0.9 or 0.99, far-end spurts | within 2 dB of the measured near-end background | -1.27 to +1.38 dB over the 24 cases (12 narrowband and 12 wideband channels) | `make test` (`cng_level_low`) |
 | Comfort-noise level for a -45 dBm0 background that appears after 1 s of digital silence, from 0.5 s after it | within 2 dB of the measured near-end background | +0.02 dB narrowband, +0.03 dB wideband | `make test` (`cng_after_silence`) |
 | Comfort-noise level in the first far-end spurt 0.2 s after 0.4 s of near-end speech at -20 dBm0 that a seed took for the background, -45 dBm0 background, SMOOTH 8 | within 2 dB of the measured near-end background | +0.11 dB narrowband and +0.04 dB wideband at 2 channels of 8 taps, the same on the reference model alone at 512 and 1,024 taps. Later spurts -0.21 and -0.24 dB | `make test` (`cng_after_speech`, `selftest`) |
 | The same with speech at -10 dBm0 and SMOOTH 6, and with speech at -25 dBm0 and SMOOTH 7 | within 2 dB of the measured near-end background | +0.17 and +0.10 dB, and +0.13 and +0.10 dB (narrowband and wideband) at 2 channels of 8 taps, the same on the reference model alone at 512 and 1,024 taps | `make test` (`cng_loud_speech`, `cng_soft_speech`, `selftest`) |
 | The same with speech at -10 dBm0 over a -70 dBm0 background, SMOOTH 12 | within 2 dB of the measured near-end background | +0.08 dB narrowband and -0.45 dB wideband on the reference model alone at 512 and 1,024 taps | `make test` (`selftest`) |
-| Comfort-noise level in a far-end turn 0.15 s after 1 s of near-end speech 25 dB above a -45 dBm0 background, and after four bursts of 0.6 s with pauses of 0.1 s, SMOOTH 8 and 12 | within 2 dB of the measured near-end background | +0.20 to +0.44 dB narrowband and -0.12 to -0.01 dB wideband at 2 channels of 8 taps (turn cut to 0.5 s), +0.38 to +0.84 dB and -0.17 to +0.03 dB on the reference model alone at 512 and 1,024 taps (turn of 2 s) | `make test` (`cng_turn_after_speech`, `selftest`) |
-| Comfort-noise level in far-end spurts 0.2, 0.7 and 1.2 s after 0.4 s of near-end speech 6 dB above a -45 dBm0 background that a seed or the settling samples took (after digital silence, at the start, from the 800th far-quiet sample), SMOOTH 16 | within 2 dB of the measured near-end background | -0.56 to +0.43 dB over the 18 spurts at 2 channels of 8 taps, -0.60 to +0.75 dB on the reference model alone at 512 and 1,024 taps. The same speech over a background settled for 1 s gives +0.83 to +1.88 dB there | `make test` (`cng_soft_seed`, `selftest`) |
-| Comfort-noise level in a random conversation, near-end turns of 1 to 3 s (bursts 15 to 35 dB above a -45 dBm0 background, pauses of 20 to 200 ms), far-end turns of 1 to 2 s starting 0.1 to 0.4 s after them, seven per channel, SMOOTH 8 and 12 | within 2 dB of the measured near-end background | -0.24 to +0.53 dB at SMOOTH 8 and -0.03 to +0.66 dB at SMOOTH 12 over the 28 far-end turns, on the reference model alone at 512 and 1,024 taps | `make test` (`selftest`) |
-| Comfort-noise shape, normalized lags 1 and 2 against the background | none (the test allows 0.1) | 0.079 largest difference | `make test` (`cng_level`) |
+| Comfort-noise level in a far-end turn 0.15 s after 1 s of near-end speech 25 dB above a -45 dBm0 background, and after four bursts of 0.6 s with pauses of 0.1 s, SMOOTH 8 and 12 | within 2 dB of the measured near-end background | -0.02 to +0.31 dB narrowband and -0.17 to -0.06 dB wideband at 2 channels of 8 taps (turn cut to 0.5 s), +0.15 to +0.78 dB and -0.22 to -0.03 dB on the reference model alone at 512 and 1,024 taps (turn of 2 s) | `make test` (`cng_turn_after_speech`, `selftest`) |
+| Comfort-noise level in far-end spurts 0.2, 0.7 and 1.2 s after 0.4 s of near-end speech 6 dB above a -45 dBm0 background that a seed or the settling samples took (after digital silence, at the start, from the 800th far-quiet sample), SMOOTH 16 | within 2 dB of the measured near-end background | -0.56 to +0.43 dB over the 18 spurts at 2 channels of 8 taps, -0.60 to +0.75 dB on the reference model alone at 512 and 1,024 taps. The same speech over a background settled for 1 s gives -0.55 to +0.91 dB there | `make test` (`cng_soft_seed`, `selftest`) |
+| Comfort-noise level in a random conversation, near-end turns of 1 to 3 s (bursts 15 to 35 dB above a -45 dBm0 background, pauses of 20 to 200 ms), far-end turns of 1 to 2 s starting 0.1 to 0.4 s after them, seven per channel, SMOOTH 8 and 12 | within 2 dB of the measured near-end background | -0.24 to +0.23 dB at SMOOTH 8 and -0.10 to +0.39 dB at SMOOTH 12 over the 28 far-end turns, on the reference model alone at 512 and 1,024 taps | `make test` (`selftest`) |
+| Comfort-noise level in a far-end turn 50 or 100 ms after 1 s of near-end speech with a syllable envelope (4 Hz, peaks 15 dB above a -45 dBm0 background, valleys at its level), SMOOTH 8, 10 and 12, after the trial samples and within them | within 2 dB of the measured near-end background | -0.02 and +0.04 dB (SMOOTH 8, 50 ms) and -0.02 and +0.14 dB (SMOOTH 12, 100 ms) narrowband and wideband at 2 channels of 8 taps (turn cut to 0.5 s), -0.23 to +0.78 dB over every case and two seeds on the reference model alone at 512 and 1,024 taps (turn of 2 s) | `make test` (`cng_syllables`, `selftest`) |
+| Comfort-noise level in a far-end turn 50 ms after 5 s of near-end speech 25 dB above a -45 dBm0 background, continuous or in bursts of 0.5 s with pauses of 30 ms, SMOOTH 8 | within 2 dB of the measured near-end background | +0.41 and +0.24 dB (continuous) and +0.41 and +0.09 dB (bursts) narrowband and wideband at 2 channels of 8 taps, -0.34 to +0.33 dB on the reference model alone at 512 and 1,024 taps with the turn 50 or 150 ms after the speech (two seeds) | `make test` (`cng_long_speech`, `selftest`) |
+| Comfort-noise level in far-end turns 3.0 and 6.0 s after a -65 dBm0 background rises by 12 or 20 dB, SMOOTH 8 | within 2 dB of the measured near-end background (the new background) | +0.05 to +0.15 dB at 2 channels of 8 taps (turns of 0.5 s), -0.34 to +0.22 dB on the reference model alone at 512 and 1,024 taps (turns of 1 s, two seeds) | `make test` (`cng_background_rise`, `selftest`) |
+| Comfort-noise shape, normalized lags 1 and 2 against the background | none (the test allows 0.1) | 0.081 largest difference | `make test` (`cng_level`) |
 | Refit end after the closing record | no more than 1,000 cycles (specification) | at most 249 cycles in the processor bench with the reciprocal timing of the block, within the 254 cycles that the specification derives. Under random reciprocal stalls the bench saw up to 259 | `make test` (`nlp`) |
 | Sixth-order refit from its start | 238 cycles plus one for each cycle that a request waits (specification) | exactly that on all 775 sixth-order fits of two seeds | `make test` (`refit`) |
 | Processor Sout after `rec_taken` | no later than 180 cycles (specification) | 130 cycles at most, with the other tail units answering at random within their budgets | `make test` (`nlp`) |
@@ -199,11 +202,11 @@ known issues below. Both lists are empty at present.
 | Tones 150 Hz off, 7 dB under the threshold or 25 ms long, and reversals every 300 or 600 ms | none | no ANSWER for the first three and no REVERSAL for the last two | `make test` (`tone_reject`) |
 | Tone frequency offset | REVERSAL below 25 Hz off between consecutive blocks and below 12.5 Hz across a bridged block (specification) | REVERSAL 9.9 ms after a reversal at 2120 Hz (block edge) and 14.9 ms after one at 2110 Hz (bridged), ANSWER at 2080 Hz, each as the model decides | `make test` (`tone_detect`) |
 | dB conversion of the ERL and ERLE statistics | within 0.08 dB of 10 log10(U/V) inside the Q8.8 range (specification) | 0.0711 dB worst over 679,708 input pairs that bound the error of every 46-bit pair, in the model that the block matches bit for bit | `make test` (`selftest`) |
-| `make test` on 8 cores | 10 minutes | Not met. Not measured alone on this tree, but `slot_2000` alone takes 442 s of CPU on one thread (in the CI run below), and the builds come before it | `make test` |
-| Whole CI run | half an hour | Not met. 52.8 minutes and 105.2 CPU-minutes (6,049 s user, 263 s system) on cores 0 and 1 of an otherwise idle machine, with an empty HOME: 79 tests and the three float and comfort-noise checks passed, with coverage, formal and mutants. `slot_2000` took 442 s of CPU in it | `time taskset -c 0,1 bash .ci/run` |
+| `make test` on 8 cores | 10 minutes | Not met. Not measured alone on this tree, but `slot_2000` alone takes 854 s of CPU on one thread (in the CI run below), and the builds come before it | `make test` |
+| Whole CI run | half an hour, and 110 CPU-minutes on two cores | Not met. 98.8 minutes and 196.4 CPU-minutes (11,526 s user, 257 s system) on cores 0 and 1 of an otherwise idle machine, with an empty HOME: 87 tests and the three float and comfort-noise checks passed, with coverage, formal and mutants. The machine was slower than the one of the earlier timing (52.8 minutes and 105.2 CPU-minutes for 79 tests): `slot_2000` took 854 s of CPU against 442 s there, and the mutants 1,758 s | `time taskset -c 0,1 bash .ci/run` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 27 killed, M05 and M30 proved equivalent by eqy, M12 waived (hangs the simulator at time zero), M18 reported gone (its line was rewritten), of 31 rows | `make mutants` |
 | Slot, tap-write and bank invariants at 2 channels of 8 and 32 taps | proved | six unbounded proofs pass and every cover statement is reached | `make formal` |
-| RTL line and branch coverage | 90% | 99.3% lines (796 of 802), 98.6% branches (947 of 960), over every test except `slot_2000` and the eighteen runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
+| RTL line and branch coverage | 90% | 99.3% lines (801 of 807), 98.8% branches (988 of 1,000), over every test except `slot_2000` and the eighteen runs of `COV_USER`, which carry cover points alone. The test plan gives the reason for both and the exclusions with their reasons | `make coverage` |
 | Cover points of the test plan | every point hit | 82 of 82 hit over every test except `slot_2000` | `make coverage` |
 | Cells and RAM macros, full size | none | 265,975 cells, 32 fakeram7_2048x39 and 5 fakeram_256x64 | `make synth` |
 | Worst setup slack at the slow corner, before placement | no negative setup slack at 384 MHz | +469.7 ps from `rst_n` (input delay 30% of the period) to `s_apb_prdata`, through the unbuffered `rst_n` net, and +973.2 ps from a register or macro (a multiply product in mh_tone), 0 of 37,433 endpoints failing | `make synth` |
@@ -247,8 +250,12 @@ Layout by unit on ASAP7 at 2.604 ns, corners WC and BC (`make pnr`), with the
 one `syn/config.mk` and `syn/constraint.sdc`. The whole block at 2 channels of
 64 taps still has more than 130,000 cells, because its datapaths do not shrink
 with the channel count, so the units are laid out one by one. mh_frame and
-mh_regs run at 16 channels and every other unit at the shipped size. Every row below was
-laid out on the current RTL of its unit and the current constraints. mh_mem was
+mh_regs run at 16 channels and every other unit at the shipped size. Every row below but
+mh_nlp was laid out on the current RTL of its unit and the current constraints. The mh_nlp
+row is of its RTL at commit 74d30a6, before the excursions of the background tracker. The
+layout of the current mh_nlp had not finished when this row was written (it was in the
+detailed router). The synthesis of the current RTL above has no failing endpoint in
+mh_nlp. mh_mem was
 laid out before the feed-through arrival times below were added to the
 constraint file. It has no such port, and it receives the same constraints
 from either file.
@@ -338,10 +345,12 @@ corruption of data or a hang.
   the RTL, where the per-cycle loops over every channel in mh_regs, mh_norm,
   mh_dtd and mh_mem are the largest share.
   Two Verilator threads cost about four times the CPU, so they are not used.
-- The whole CI run misses its half-hour aim on two cores. It took 52.8
-  minutes and 105.2 CPU-minutes on cores 0 and 1 of an otherwise idle
-  machine, of which `slot_2000` alone took 442 s of CPU and the mutant builds
-  about 950 s.
+- The whole CI run misses its half-hour aim on two cores and the budget of
+  110 CPU-minutes. It took 98.8 minutes and 196.4 CPU-minutes on cores 0 and 1
+  of an otherwise idle machine, of which `slot_2000` alone took 854 s of CPU,
+  the mutants 1,758 s (908 s of it their builds) and the five scene tests of
+  the processor 1,585 s. A machine of the same kind ran `slot_2000` in 442 s
+  in an earlier timing, so the speed of such a machine varies between runs.
 - `dtd_fresh_delay` passes by only 0.4 and 0.6 dB at noise 30 dB below the far
   end, and by 0.2 to 0.3 dB on seed 2, which is not in the test list. The fine
   step starts only when the noise-capped tracking ERLE levels off, at about 550
