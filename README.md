@@ -11,7 +11,8 @@ stall.
 
 The RTL is Verilog-2005 with one clock domain, pipelined for 384 MHz in ASAP7.
 The SystemVerilog testbench checks it against a bit-exact transaction model.
-This is release 1.0, and every unit has passed layout.
+This is release 1.0. Every unit has passed layout, mh_nlp on its RTL before the
+current background tracker (see the layout table below).
 
 ## Block diagram
 
