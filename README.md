@@ -11,8 +11,7 @@ stall.
 
 The RTL is Verilog-2005 with one clock domain, pipelined for 384 MHz in ASAP7.
 The SystemVerilog testbench checks it against a bit-exact transaction model.
-This is release 1.0. Every unit has passed layout, mh_nlp on its RTL before the
-current background tracker (see the layout table below).
+This is release 1.0, and every unit has passed layout.
 
 ## Block diagram
 
@@ -251,12 +250,8 @@ Layout by unit on ASAP7 at 2.604 ns, corners WC and BC (`make pnr`), with the
 one `syn/config.mk` and `syn/constraint.sdc`. The whole block at 2 channels of
 64 taps still has more than 130,000 cells, because its datapaths do not shrink
 with the channel count, so the units are laid out one by one. mh_frame and
-mh_regs run at 16 channels and every other unit at the shipped size. Every row below but
-mh_nlp was laid out on the current RTL of its unit and the current constraints. The mh_nlp
-row is of its RTL at commit 74d30a6, before the excursions of the background tracker. The
-layout of the current mh_nlp had not finished when this row was written (it was in the
-detailed router). The synthesis of the current RTL above has no failing endpoint in
-mh_nlp. mh_mem was
+mh_regs run at 16 channels and every other unit at the shipped size. Every row below was
+laid out on the current RTL of its unit and the current constraints. mh_mem was
 laid out before the feed-through arrival times below were added to the
 constraint file. It has no such port, and it receives the same constraints
 from either file.
@@ -267,7 +262,7 @@ from either file.
 | mh_filt | shipped | 28,051 | 0 | 3,781 um2 | 40.6% | +107.5 ps | +16.3 ps | +162.0 ps | +18.9 ps | 28,133 of 28,133 | 0 |
 | mh_frame | 16 channels | 24,830 | 0 | 3,606 um2 | 40.8% | +58.9 ps | +38.4 ps | +313.3 ps | +29.4 ps | 24,751 of 24,751 | 0 |
 | mh_mem | shipped | 11,098 | 32 | 109,725 um2 | 65.3% | +58.7 ps | +35.7 ps | +591.2 ps | +16.1 ps | 12,395 of 12,395 | 0 |
-| mh_nlp | shipped | 33,207 | 3 | 6,659 um2 | 40.3% | +108.2 ps | +43.0 ps | +242.9 ps | +24.9 ps | 33,558 of 33,558 | 0 |
+| mh_nlp | shipped | 35,188 | 3 | 6,889 um2 | 40.3% | +172.9 ps | +36.1 ps | +287.1 ps | +20.2 ps | 35,550 of 35,550 | 0 |
 | mh_norm | shipped | 37,146 | 0 | 5,021 um2 | 40.7% | +50.7 ps | +54.7 ps | +247.7 ps | +30.3 ps | 37,521 of 37,521 | 0 |
 | mh_regs | 16 channels | 33,583 | 0 | 4,889 um2 | 41.4% | +89.3 ps | +64.9 ps | +322.2 ps | +41.0 ps | 33,740 of 33,740 | 0 |
 | mh_tone | shipped | 24,993 | 1 | 4,109 um2 | 40.4% | +206.9 ps | +56.8 ps | +307.9 ps | +7.2 ps | 25,249 of 25,249 | 0 |
