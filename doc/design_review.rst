@@ -694,8 +694,8 @@ the README's known issues.
 Excursions of the background
 ----------------------------
 
-The fix of B12 and B13 was reviewed twice against a behavioural model of the
-specification written by a reviewer from its text alone, at the shipped tail
+The fix of B12 and B13 was reviewed twice against an independent behavioural
+model of the specification, written from its text alone, at the shipped tail
 lengths, with white and one-pole low-pass backgrounds, steps of the background
 and many shapes of near-end speech. B16 to B18 changed the specification
 before the RTL was finished. The cases that remain open are in the README's
